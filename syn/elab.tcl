@@ -1,0 +1,11 @@
+# Structural checks of the whole design
+yosys -import
+set files [exec sed -n {/^[^+]/p} rtl/mtc.f]
+yosys read_slang -D SYNTHESIS -I rtl/common {*}$files --top mtc_top
+yosys hierarchy -check -top mtc_top
+yosys proc
+yosys flatten
+yosys opt_clean
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
+yosys check -assert -noinit
+yosys stat -top mtc_top
