@@ -8,6 +8,7 @@ rtl/common/mtc_ram_sp.sv
 rtl/common/mtc_crc32.sv
 rtl/common/mtc_secded_enc.sv
 rtl/common/mtc_secded_dec.sv
+rtl/common/mtc_near_arb_pick.sv
 rtl/common/mtc_near_arb.sv
 rtl/host/mtc_host.sv
 rtl/meta/mtc_meta.sv

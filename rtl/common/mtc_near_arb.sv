@@ -1,14 +1,159 @@
+// Near-port arbiter. Metadata traffic wins every channel outright. Host,
+// allocator and demand-job traffic share each address channel round robin,
+// and background migration goes last but is promoted once it has waited
+// BackgroundAge cycles, so a steady host stream cannot stop demotion. W beats
+// follow the order in which AWs were granted, and R and B return by the
+// source field of the ID.
 module mtc_near_arb
   import mtc_pkg::*;
-(
-  input  logic      clk_i,
-  input  logic      rst_ni,
+#(
+  parameter int unsigned WriteOrderDepth = 16,
+  parameter int unsigned BackgroundAge = 32
+) (
+  input  logic            clk_i,
+  input  logic            rst_ni,
 
   input  near_req_t [3:0] src_req_i,
   output near_rsp_t [3:0] src_rsp_o,
 
-  output near_req_t near_req_o,
-  input  near_rsp_t near_rsp_i
+  output near_req_t       near_req_o,
+  input  near_rsp_t       near_rsp_i
 );
   `include "mtc_assert.svh"
+
+  localparam int unsigned Sources = 4;
+
+  // Address channel requests
+  logic [Sources-1:0] ar_request;
+  logic [Sources-1:0] aw_request;
+  logic               ar_background;
+  logic               aw_background;
+
+  for (genvar source = 0; source < Sources; source++) begin : g_requests
+    assign ar_request[source] = src_req_i[source].ar_valid;
+    assign aw_request[source] = src_req_i[source].aw_valid;
+  end
+
+  assign ar_background = src_req_i[NearSrcMig].ar_background;
+  assign aw_background = src_req_i[NearSrcMig].aw_background;
+
+  // Address channel grants
+  logic [NearSrcW-1:0] ar_grant;
+  logic                ar_grant_valid;
+  logic [NearSrcW-1:0] aw_grant;
+  logic                aw_grant_valid;
+
+  mtc_near_arb_pick #(
+    .BackgroundAge(BackgroundAge)
+  ) u_ar_pick (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .request_i   (ar_request),
+    .background_i(ar_background),
+    .ready_i     (near_rsp_i.ar_ready),
+    .grant_o     (ar_grant),
+    .valid_o     (ar_grant_valid)
+  );
+
+  mtc_near_arb_pick #(
+    .BackgroundAge(BackgroundAge)
+  ) u_aw_pick (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .request_i   (aw_request),
+    .background_i(aw_background),
+    .ready_i     (near_rsp_i.aw_ready && !write_order_full),
+    .grant_o     (aw_grant),
+    .valid_o     (aw_grant_valid)
+  );
+
+  // Write order
+  logic                write_order_full;
+  logic                write_order_empty;
+  logic [NearSrcW-1:0] write_order_head;
+  logic                aw_fire;
+  logic                w_fire;
+  logic [NearSrcW-1:0] w_source;
+  logic                w_source_valid;
+
+  assign aw_fire = aw_grant_valid && near_rsp_i.aw_ready && !write_order_full;
+
+  mtc_fifo #(
+    .Width(NearSrcW),
+    .Depth(WriteOrderDepth)
+  ) u_write_order (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(1'b0),
+    .push_i (aw_fire),
+    .data_i (aw_grant),
+    .full_o (write_order_full),
+    .pop_i  (w_fire && near_req_o.w.last),
+    .data_o (write_order_head),
+    .empty_o(write_order_empty),
+    .count_o()
+  );
+
+  // An AW granted this cycle may send its first beat at once
+  always_comb begin
+    if (!write_order_empty) begin
+      w_source       = write_order_head;
+      w_source_valid = 1'b1;
+    end else begin
+      w_source       = aw_grant;
+      w_source_valid = aw_fire;
+    end
+  end
+
+  assign w_fire = near_req_o.w_valid && near_rsp_i.w_ready;
+
+  // Master side
+  always_comb begin
+    near_req_o = '0;
+
+    near_req_o.ar_valid = ar_grant_valid;
+    near_req_o.ar       = src_req_i[ar_grant].ar;
+    near_req_o.ar.id    = {ar_grant, src_req_i[ar_grant].ar.id[NearTagW-1:0]};
+
+    near_req_o.aw_valid = aw_grant_valid && !write_order_full;
+    near_req_o.aw       = src_req_i[aw_grant].aw;
+    near_req_o.aw.id    = {aw_grant, src_req_i[aw_grant].aw.id[NearTagW-1:0]};
+
+    near_req_o.w_valid  = w_source_valid && src_req_i[w_source].w_valid;
+    near_req_o.w        = src_req_i[w_source].w;
+
+    near_req_o.r_ready  = src_req_i[near_rsp_i.r.id[NearIdW-1-:NearSrcW]].r_ready;
+    near_req_o.b_ready  = src_req_i[near_rsp_i.b.id[NearIdW-1-:NearSrcW]].b_ready;
+  end
+
+  // Source side
+  always_comb begin
+    for (int unsigned source = 0; source < Sources; source++) begin
+      src_rsp_o[source] = '0;
+
+      src_rsp_o[source].ar_ready = ar_grant_valid && (ar_grant == NearSrcW'(source))
+                                   && near_rsp_i.ar_ready;
+      src_rsp_o[source].aw_ready = aw_fire && (aw_grant == NearSrcW'(source));
+      src_rsp_o[source].w_ready  = w_source_valid && (w_source == NearSrcW'(source))
+                                   && near_rsp_i.w_ready;
+
+      src_rsp_o[source].r_valid  = near_rsp_i.r_valid
+                                   && (near_rsp_i.r.id[NearIdW-1-:NearSrcW] == NearSrcW'(source));
+      src_rsp_o[source].r        = near_rsp_i.r;
+      src_rsp_o[source].r.id     = {{NearSrcW{1'b0}}, near_rsp_i.r.id[NearTagW-1:0]};
+
+      src_rsp_o[source].b_valid  = near_rsp_i.b_valid
+                                   && (near_rsp_i.b.id[NearIdW-1-:NearSrcW] == NearSrcW'(source));
+      src_rsp_o[source].b        = near_rsp_i.b;
+      src_rsp_o[source].b.id     = {{NearSrcW{1'b0}}, near_rsp_i.b.id[NearTagW-1:0]};
+    end
+  end
+
+  `MTC_ASSERT(ArStable, near_req_o.ar_valid && !near_rsp_i.ar_ready |=>
+                        near_req_o.ar_valid && $stable(near_req_o.ar), clk_i, rst_ni)
+  `MTC_ASSERT(AwStable, near_req_o.aw_valid && !near_rsp_i.aw_ready |=>
+                        near_req_o.aw_valid && $stable(near_req_o.aw), clk_i, rst_ni)
+  `MTC_ASSERT(WOrderNotOverflowed, aw_fire |-> !write_order_full, clk_i, rst_ni)
+  `MTC_ASSERT(ROnlyOneSource, $onehot0({src_rsp_o[3].r_valid, src_rsp_o[2].r_valid,
+                                        src_rsp_o[1].r_valid, src_rsp_o[0].r_valid}), clk_i, rst_ni)
 endmodule

@@ -493,11 +493,29 @@ package mtc_pkg;
     logic [SectorW-1:0]   sector;
   } alloc_rsp_t;
 
+  // The location is the frame for class 0 and the first sector otherwise
   typedef struct packed {
     logic                 valid;
     logic [ClassW-1:0]    size_class;
-    logic [SectorW-1:0]   index;
+    logic [SectorW-1:0]   location;
   } alloc_free_t;
+
+  // Save and restore of the ring pointers, issued by the control unit one at
+  // a time and answered by one done pulse each
+  typedef enum logic {
+    AllocCmdSave    = 1'b0,
+    AllocCmdRestore = 1'b1
+  } alloc_cmd_e;
+
+  typedef struct packed {
+    logic       valid;
+    alloc_cmd_e op;
+  } alloc_cmd_t;
+
+  typedef struct packed {
+    logic valid;
+    logic error;
+  } alloc_cmd_done_t;
 
   // ---------------------------------------------------------------------------
   // Decompressor

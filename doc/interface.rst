@@ -1,0 +1,532 @@
+Interface specification
+=======================
+
+Domestic-MTC presents a flat host memory of 4 KiB pages over an AXI4 slave
+and keeps each page in one of four states. A NEAR page lives uncompressed in
+a frame of the near tier. A FAR page lives as an LZ4 block in a run of
+512-byte sectors of the far tier. A ZERO page has no storage and reads as
+zeros. A QUARANTINED page has lost its data and answers every access with an
+error. A 16-byte metadata entry per page, kept in the near tier and cached on
+chip, records the state and the location. This document gives everything that
+can be seen at the ports and registers. The unit structure behind it is in
+the architecture notes.
+
+Clock, reset and sizes
+----------------------
+
+The block has one clock (``clk_i``, 400 MHz) and one active-low asynchronous
+reset (``rst_ni``). The reset is synchronized inside the block, so it is
+released two rising edges after ``rst_ni`` goes high. The APB port runs on the
+same clock and reset, so there is a single reset domain.
+
+While reset is asserted and during the two synchronizing cycles every valid
+and ready output is low (``host_awready_o``, ``host_wready_o``,
+``host_arready_o``, ``host_rvalid_o``, ``host_bvalid_o``, all near and far
+valid and ready outputs, ``apb_pready_o``) and ``irq_o`` is low. No port
+accepts a transfer while the logic behind it is in reset. The first transfer
+can be accepted in the first cycle after the synchronized reset is released.
+
+A reset abandons everything in flight. Transactions outstanding at the
+memory ports are never completed by the block, and the testbench or system
+must reset the memory controllers together with the block. Registers return
+to their reset values, so the block comes out of reset disabled. The metadata
+cache comes out empty, and dirty entries that were not flushed are lost.
+Software therefore runs a table initialization after a cold reset, or a flush
+and an allocator save before a planned reset and an allocator restore after
+it.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Host space
+     - 512 GiB, 2\ :sup:`27` pages of 4 KiB, 39-bit address
+   * - Near tier
+     - 128 GiB, 37-bit address, 512-bit AXI4 master
+   * - Far tier
+     - 256 GiB, 38-bit address, 2\ :sup:`29` sectors of 512 B, 256-bit AXI4 master
+   * - Line
+     - 64 B, one host beat, one near beat, two far beats
+   * - Host reads outstanding
+     - 64 transactions, 64 line slots of read data
+   * - Host writes outstanding
+     - 32 transactions, 64 line slots of write data
+   * - Metadata cache
+     - 4,096 entries, 4 ways, 1,024 sets (set = page bits 9:0), 16 misses
+   * - Jobs
+     - 4 in flight, at most 3 of them background jobs
+   * - Stored stream
+     - 1 to 3,584 bytes (7 sectors)
+
+Ports
+-----
+
+.. list-table:: Top-level ports of ``mtc_top``
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Notes
+   * - Clock and reset
+     - ``clk_i``, ``rst_ni``
+     - asynchronous assertion, synchronized release
+   * - Host AXI4 slave
+     - ``host_aw*``, ``host_w*``, ``host_b*``, ``host_ar*``, ``host_r*``
+     - 8-bit ID, 39-bit address, 512-bit data, ``host_ruser_o`` is the poison bit
+   * - Near AXI4 master
+     - ``near_aw*``, ``near_w*``, ``near_b*``, ``near_ar*``, ``near_r*``
+     - 8-bit ID, 37-bit address, 512-bit data
+   * - Far AXI4 master
+     - ``far_aw*``, ``far_w*``, ``far_b*``, ``far_ar*``, ``far_r*``
+     - 4-bit ID, 38-bit address, 256-bit data
+   * - APB slave
+     - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``, ``apb_paddr_i`` (12 bits),
+       ``apb_pwdata_i``, ``apb_pstrb_i``, ``apb_prdata_o``, ``apb_pready_o``, ``apb_pslverr_o``
+     - 32-bit data, see the register map
+   * - Interrupt
+     - ``irq_o``
+     - level, high while any enabled interrupt status bit is set
+
+The host port has no ``*user`` signals other than ``host_ruser_o``. AWLOCK
+and ARLOCK are accepted and ignored, and AWCACHE, AWPROT, AWQOS and their read
+counterparts are ignored.
+
+Host port
+---------
+
+Addresses and pages
+~~~~~~~~~~~~~~~~~~~
+
+Host address bits 38:12 are the page number and bits 11:6 the line within the
+page. An AXI burst never crosses 4 KiB, so one transaction touches one page
+and the range of lines from the line of its first byte to the line of its last
+byte. Pages at or above the ``PAGE_COUNT`` register answer DECERR with no
+memory access (zero read data, no poison). While the block is disabled
+(``CTRL.ENABLE`` clear) every request answers SLVERR, and read beats carry
+poison.
+
+Bursts
+~~~~~~
+
+INCR, WRAP and FIXED bursts of any legal length and every size from 1 to 64
+bytes are supported, with any write strobes. A read is accepted only when the
+read data buffer can hold every line it touches, and a write only when a write
+tracker is free. Reads and writes are accepted one per cycle each, and R and W
+move one beat per cycle. The block behaves as if it merged every write beat
+into a line buffer by its strobes and then wrote whole lines, so bytes of a
+line that no beat of a transaction writes are never changed. Exclusive accesses
+are handled as normal accesses and answer OKAY, never EXOKAY.
+
+Responses
+~~~~~~~~~
+
+.. list-table:: Host responses by page state
+   :header-rows: 1
+
+   * - Page state
+     - Read
+     - Write
+   * - NEAR
+     - data from the frame, OKAY
+     - written to the frame, OKAY
+   * - ZERO
+     - zero data, OKAY, no memory access
+     - a zero-fill job gives the page a frame, then the write completes, OKAY
+   * - FAR
+     - a demand job decodes the page and returns its lines, OKAY
+     - a demand promotion brings the page near, then the write completes, OKAY
+   * - QUARANTINED
+     - SLVERR, poison, zero data
+     - SLVERR, data dropped
+   * - page at or above ``PAGE_COUNT``
+     - DECERR, zero data
+     - DECERR, data dropped
+   * - block disabled
+     - SLVERR, poison, zero data
+     - SLVERR, data dropped
+
+A read beat is poisoned (RRESP SLVERR, ``host_ruser_o`` = 1, RDATA zero)
+whenever its line could not be delivered correctly: the page is or becomes
+QUARANTINED during the read, the far stream fails its CRC or format checks,
+the far tier answers SLVERR for the stream, the near tier answers SLVERR for
+the line, or the job serving the read times out. A poisoned beat never carries
+data. A read whose lines are partly poisoned returns the good lines with OKAY
+and the poisoned ones with SLVERR. A write answers SLVERR when any of its lines
+could not be written (near SLVERR on the write, quarantined page, a write that
+waited longer than ``WRITE_WAIT_TIMEOUT`` cycles for a free frame, or a failed
+zero-fill job).
+
+Ordering
+~~~~~~~~
+
+R beats of one ID return in the order the reads were accepted, and B
+responses of one ID in the order the writes were accepted. The beats of one
+read are never interleaved with another read's beats. Across IDs the order is
+free.
+
+Hazards between transactions that touch a common line are resolved in
+acceptance order:
+
+* A read accepted after a write to a common line returns the write's data
+  (the read waits for the write's B internally and looks the page up only
+  after that).
+* A write accepted after a read of a common line does not change the data the
+  read returns.
+* Two writes to a common line take effect in acceptance order.
+
+Transactions that touch no common line have no ordering between them beyond
+the per-ID rule.
+
+Page protocol
+-------------
+
+States and transitions
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Page state transitions
+   :header-rows: 1
+
+   * - From
+     - Event
+     - To
+   * - ZERO
+     - host write (zero-fill job)
+     - NEAR
+   * - NEAR
+     - demotion of a compressible page
+     - FAR
+   * - NEAR
+     - demotion of an all-zero page
+     - ZERO (the frame is freed)
+   * - NEAR
+     - demotion of a page whose stream exceeds 3,584 bytes
+     - NEAR with ``incompressible`` set (cleared by the next host write)
+   * - FAR
+     - host read or write with a free frame, or a background promotion
+     - NEAR
+   * - FAR
+     - host read with no free frame (serve job)
+     - FAR with ``referenced`` set
+   * - FAR
+     - CRC, format or far SLVERR error while decoding
+     - QUARANTINED
+   * - any
+     - uncorrectable metadata entry
+     - QUARANTINED
+   * - any
+     - quarantine command
+     - QUARANTINED
+   * - QUARANTINED or any
+     - release command
+     - ZERO (its frame and far slot are freed)
+
+Jobs and locks
+~~~~~~~~~~~~~~
+
+Every change of a page's location is made by a job. A job holds the page's
+lock from its start to its end, and there are at most four jobs, each with its
+own lock. The lookup that finds a page FAR (host read or write) or ZERO (host
+write) takes the lock in the same operation, so two requests can never start
+two jobs on one page. A request that finds the page locked by a promotion,
+serve or zero-fill job waits for the unlock and then looks the page up again.
+A page locked by a demotion stays usable, and a host write to it aborts the
+demotion (nothing is committed and the page stays NEAR with its frame).
+
+.. list-table:: Jobs
+   :header-rows: 1
+
+   * - Job
+     - Started by
+     - Success
+     - Failure
+   * - demand promotion (read)
+     - host read of a FAR page
+     - lines returned to the read as they are decoded and checked, page NEAR
+     - CRC, format or far SLVERR: poison, page QUARANTINED. Near SLVERR on the new frame: page stays FAR, the frame is retired.
+   * - serve
+     - host read of a FAR page with no free frame
+     - lines returned, page stays FAR, ``referenced`` set
+     - as for the promotion, without a frame
+   * - demand promotion (write)
+     - host write to a FAR page
+     - page NEAR, then the write completes
+     - as for the promotion, the write answers SLVERR
+   * - zero fill
+     - host write to a ZERO page
+     - frame written with zeros, page NEAR, then the write completes
+     - page stays ZERO, the write answers SLVERR
+   * - demotion
+     - CLOCK sweep, free frames below the low watermark
+     - page FAR, ZERO or NEAR+incompressible, the frame freed where it is no longer used
+     - page stays NEAR
+   * - background promotion
+     - CLOCK sweep, FAR page referenced, free frames above the high watermark
+     - page NEAR
+     - as for the demand promotion, without a host read
+
+A demand job may take a stream buffer away from a background promotion,
+which is then abandoned with its page still FAR. Every job has a watchdog of
+``JOB_TIMEOUT`` cycles counted from the time it holds a stream buffer or the
+compressor. A job that passes it ends with ``JOB_TIMEOUT``, leaves its page in
+the state it had, and poisons the lines it had not yet returned.
+
+Frames and far slots
+~~~~~~~~~~~~~~~~~~~~
+
+A frame or far slot is returned to the allocator only when every write to it
+has its B and no host transaction still holds a translation to it. A frame or
+slot whose write failed or never answered is retired (logged, never reused).
+So at any time each frame and each far sector belongs to at most one page, and
+a late write can never reach a frame's next owner.
+
+Metadata entry
+--------------
+
+The entry of page ``p`` is the 16 bytes at ``TABLE_BASE + 16 p`` in the near
+tier, little-endian (entry bit 7:0 is the byte at the lowest address).
+
+.. list-table:: Metadata entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - state
+     - ZERO = 0, NEAR = 1, FAR = 2, QUARANTINED = 3
+   * - 2
+     - referenced
+     - CLOCK reference bit
+   * - 3
+     - incompressible
+     - NEAR: the page did not fit in 7 sectors. QUARANTINED: the frame field is valid.
+   * - 28:4
+     - frame
+     - near frame, valid in NEAR
+   * - 57:29
+     - sector
+     - first far sector, valid in FAR
+   * - 60:58
+     - size_class
+     - sectors used, 1 to 7, valid in FAR
+   * - 72:61
+     - length
+     - stored stream length in bytes, valid in FAR
+   * - 104:73
+     - crc
+     - CRC-32 of the stored stream, valid in FAR
+   * - 119:105
+     - reserved
+     - must be zero
+   * - 127:120
+     - check
+     - SECDED code over bits 119:0
+
+An all-zero entry is a valid codeword for a ZERO page, so a cleared table
+describes an empty memory.
+
+SECDED code
+~~~~~~~~~~~
+
+The code is an extended Hamming (128,120) code. Number the positions of a
+Hamming word 1 to 127. Data bit ``i`` (0 to 119) sits at the ``i``-th
+position, counting from zero, that is not a power of two (data bit 0 at
+position 3, bit 1 at 5, bit 2 at 6, bit 3 at 7, bit 4 at 9 and so on, data
+bit 119 at 127). Check bit ``k`` for ``k`` = 0 to 6 is the XOR of the data bits
+whose position has bit ``k`` set. Check bit 7 is the XOR of the 120 data bits
+and check bits 0 to 6.
+
+On a read the block recomputes the seven position bits and XORs them with the
+stored ones to get the position syndrome ``s``, and takes the parity ``q`` of
+all 128 bits. ``q`` = 0 and ``s`` = 0 is a clean entry. ``q`` = 1 is a single
+error, corrected at position ``s`` (a check bit when ``s`` is zero or a power of
+two). ``q`` = 0 with ``s`` nonzero is a double error and uncorrectable. The
+logged syndrome is ``{q, s}`` in bits 7:0.
+
+Checks on a fill
+~~~~~~~~~~~~~~~~
+
+After correction an entry is also treated as uncorrectable when
+
+* reserved is nonzero,
+* it is NEAR and frame is at or above ``FRAME_COUNT``,
+* it is FAR and size_class is 0, length is 0, length exceeds 512 times
+  size_class, or the sectors ``sector`` to ``sector + size_class - 1`` are not a
+  slot of the class region (see the allocator section).
+
+A single-bit error is corrected, counted, and the corrected entry is written
+back later (it is marked dirty). An uncorrectable entry, a near SLVERR on the
+fill, or a failed check makes the page QUARANTINED with its location fields
+cleared. The error is logged with the syndrome, and the QUARANTINED entry is
+written back. No far read is ever sized from an entry that failed these
+checks.
+
+Where a part of the table cannot be written (a write-back fails four times),
+the block remembers the failed 4 KiB block of the table. Entries in that block
+then always read as QUARANTINED and are never written back, so a damaged table
+region costs its own pages and never blocks other pages.
+
+Far-tier streams
+----------------
+
+A FAR page is stored as one LZ4 block (the raw block format, no frame header)
+that decodes to exactly 4,096 bytes. The block occupies ``length`` bytes
+starting at byte address ``512 × sector`` of the far tier. The CRC-32 uses the
+zlib convention (reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF,
+final inversion) over the ``length`` stored bytes. The block writes streams
+with full 32-byte beats; bytes past ``length`` in the last beat are zero. It
+reads ``ceil(length/32)`` beats and ignores the bytes past ``length``.
+
+The decoder accepts a stream exactly when ``LZ4_decompress_safe`` with an
+output capacity of 4,096 bytes would return 4,096 and the CRC matches. It
+rejects a zero offset, an offset reaching before the start of the page, a
+literal run or match passing byte 4,096, a read at or past ``length``, a
+violation of the LZ4 end-of-block rules (the last sequence carries literals
+only, the last 5 bytes are literals, and no match starts in the last 12 bytes
+of the page), and a block that ends short of 4,096 bytes.
+
+Memory ports
+------------
+
+Near port
+~~~~~~~~~
+
+Every near burst is INCR with size 6 (64 bytes) and never crosses 4 KiB.
+Metadata fills read one line and pick the entry out of it, write-backs write
+the entry's 16 bytes with strobes, and host writes carry the strobes of the
+bytes the host wrote. ``near_rready_o`` and ``near_bready_o`` are always high
+after reset. The ID carries the requesting unit in bits 7:6 (0 metadata, 1
+host, 2 allocator, 3 migration) and a unit tag in bits 5:0. Responses may
+return in any order across IDs and must be in order per ID. W beats follow the
+order of their AWs. The block never issues a W beat before its AW has been
+accepted or is being accepted in the same cycle.
+
+.. list-table:: Near-tier layout (all bases are registers)
+   :header-rows: 1
+
+   * - Region
+     - Address
+   * - metadata entry of page p
+     - ``TABLE_BASE + 16 p``
+   * - line l of frame f
+     - ``FRAME_BASE + 4096 f + 64 l``
+   * - free rings, save area and allocation bitmap
+     - see the allocator section
+
+Far port
+~~~~~~~~
+
+Every far burst is INCR with size 5 (32 bytes) and never crosses 4 KiB. A job
+uses its job number (0 to 3) as its far ID, so a job's beats come back in
+order. ``far_rready_o`` is always high after reset, because a job issues reads
+only once it holds a stream buffer.
+
+Errors
+------
+
+Every error the block detects is counted, logged (except corrected metadata
+errors), and raises its interrupt status bit. The log holds 64 entries of
+page, code and syndrome, with a count of entries lost while it was full.
+
+.. list-table:: Error codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+     - Effect on the page
+   * - 1
+     - META_CORRECTED
+     - single-bit error in a metadata entry (counted, not logged)
+     - none
+   * - 2
+     - META_UNCORRECTED
+     - double-bit error in a metadata entry
+     - QUARANTINED
+   * - 3
+     - META_RANGE
+     - entry failed a range check
+     - QUARANTINED
+   * - 4
+     - META_FILL_SLVERR
+     - near SLVERR on a metadata fill
+     - QUARANTINED
+   * - 5
+     - META_WB_SLVERR
+     - a metadata write-back failed four times
+     - entries of that table block read as QUARANTINED
+   * - 6
+     - CRC
+     - stream CRC mismatch
+     - QUARANTINED
+   * - 7 to 13, 23
+     - FMT_*
+     - stream format violation (zero offset, offset range, literal overrun,
+       match overrun, input overrun, end rule, short block, length field)
+     - QUARANTINED
+   * - 14
+     - FAR_SLVERR
+     - far SLVERR on a stream read, or a far write of a demotion
+     - QUARANTINED on a read, stays NEAR on a demotion
+   * - 15
+     - NEAR_SLVERR
+     - near SLVERR on a job's own traffic
+     - unchanged (the job fails before it commits)
+   * - 16
+     - JOB_TIMEOUT
+     - a job passed ``JOB_TIMEOUT``
+     - unchanged
+   * - 17 to 19
+     - ALLOC_DOUBLE_FREE, ALLOC_DOUBLE_USE, ALLOC_RANGE
+     - allocator fault, the slot is dropped
+     - none
+   * - 20
+     - CAPACITY
+     - a write waited longer than ``WRITE_WAIT_TIMEOUT`` for a frame
+     - none, the write answers SLVERR
+   * - 21
+     - RETIRED
+     - a frame or slot whose write failed is taken out of use
+     - none
+   * - 22
+     - HOST_NEAR_SLVERR
+     - near SLVERR on host traffic
+     - none, the beat is poisoned or the write answers SLVERR
+
+Requests that meet
+------------------
+
+.. list-table:: Outcomes where requests meet
+   :header-rows: 1
+
+   * - Meeting point
+     - Outcome
+   * - same line, read and write
+     - acceptance order (see Ordering)
+   * - same line, two writes
+     - acceptance order
+   * - same page, two host requests that both need a job
+     - the first lookup starts the job, the second waits for its unlock and replays against the new state
+   * - same page, host write and demotion
+     - the demotion aborts, nothing is committed, the page stays NEAR with its data
+   * - same page, host read and demotion
+     - the read is served from the frame, the demotion goes on, and the frame is freed only after the read's near traffic has completed
+   * - same page, sweep promotion and demand request
+     - whichever takes the lock first runs, the other sees the page locked (demand) or changed (sweep, which skips it)
+   * - same page, quarantine or release command and a job
+     - the command waits for the job's unlock
+   * - same cache set, more than 4 pages
+     - entries are evicted and refilled, ordering of different pages is free
+   * - same metadata entry, write-back and fill
+     - the fill is served from the victim buffer and never overtakes the write-back, and only one write-back per entry is outstanding
+   * - same frame or far slot
+     - never shared (see Frames and far slots)
+   * - same host ID
+     - per-ID order, see Ordering
+   * - same near or far ID
+     - the block keeps responses per ID in order and needs the memory to do the same
+
+.. include:: registers.rst
+
+.. include:: allocator.rst
