@@ -1,6 +1,7 @@
 # Structural checks of the whole design
 yosys -import
 set files [exec sed -n {/^[^+]/p} rtl/mtc.f]
+yosys read_verilog -lib syn/macros.v
 yosys read_slang -D SYNTHESIS -I rtl/common {*}$files --top mtc_top
 yosys hierarchy -check -top mtc_top
 yosys proc

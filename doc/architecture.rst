@@ -1,0 +1,134 @@
+Architecture
+============
+
+The block sits between a host AXI4 port and two memory tiers. Host requests
+are translated page by page through a cache of metadata entries. A NEAR page
+is served straight from its frame, at one line per cycle. A FAR page is
+fetched, decoded and checked by a demand job. Background jobs compress cold
+pages into the far tier and bring referenced far pages back. Everything read
+back from the far tier or the metadata table is checked before it is trusted.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Host port and request tracker
+     - ``mtc_host``
+     - AXI4 slave, 64 read and 32 write trackers, line-slot data buffers,
+       hazards, per-ID ordering, host traffic to the near port, poison
+   * - Metadata unit
+     - ``mtc_meta``
+     - entry cache, SECDED, misses, victim buffer, lock table, table
+       initialization and flush
+   * - Decompressor
+     - ``mtc_decomp``
+     - two stream buffers with CRC-32, LZ4 parser and executor, page buffer,
+       bounds checks, line output and host forwarding
+   * - Compressor
+     - ``mtc_comp``
+     - page buffer, 16-bank hash table, match finder, LZ4 encoder with CRC-32
+   * - Allocator
+     - ``mtc_alloc``
+     - near frames and far slots, free rings in the near tier, on-chip
+       prefetch, allocation bitmap
+   * - Migration engine
+     - ``mtc_migrate``
+     - job table, far port, demand and background jobs, delayed free path,
+       CLOCK sweep, bandwidth cap
+   * - Control and error unit
+     - ``mtc_ctrl``
+     - APB registers, error log, counters, interrupts, commands
+   * - Near-port arbiter
+     - ``mtc_near_arb``
+     - one near AXI4 master shared by four sources
+
+Shared pieces live in ``rtl/common``: FIFOs, RAM wrappers, the reset
+synchronizer, the CRC-32 engine, the SECDED codec and the arbiter. Every type
+that crosses a unit boundary is in ``mtc_pkg``.
+
+Near port sharing
+-----------------
+
+Each source drives a ``near_req_t`` bundle into the arbiter and sees only its
+own 6-bit tags. The arbiter puts the source number into ID bits 7:6 and routes
+R and B back by them. Metadata traffic wins every address channel outright.
+Host, allocator and demand-job traffic share each channel round robin.
+Background migration goes last, and a background request that has waited 32
+cycles joins the round robin for one grant, so a saturating host stream can
+slow demotion down but never stop it. W beats follow the order in which AWs
+were granted. A stalled grant is held until the memory takes it, so the
+address payload never changes under a valid. Every source keeps RREADY and
+BREADY high, because one stalled source would stall every other.
+
+Metadata requests
+-----------------
+
+The metadata unit takes one request a cycle from three ports (tracker,
+migration engine, control unit) and answers each exactly once on the
+requester's own response channel. A hit answers two cycles after the request
+handshake. The pipeline never stalls. When it cannot finish a request it
+answers retry with a reason, and the requester waits for the matching
+wake-up.
+
+.. list-table:: Retry reasons and their wake-ups
+   :header-rows: 1
+
+   * - Reason
+     - Wake-up
+   * - miss (a fill is on its way)
+     - fill of the page, which may also carry the demand job started for this requester
+   * - MSHR file full
+     - any MSHR release
+   * - set busy (victim buffer full)
+     - a fill or finished write-back in the set
+   * - set pinned, no free lock entry
+     - any unlock
+   * - page locked by a job
+     - unlock of the page
+   * - no free frame (a write to a ZERO or FAR page)
+     - a frame returned to the allocator
+
+A requester listens from the cycle it issues. A wake-up that passes while the
+retry answer is still in the pipeline makes it re-issue as soon as the answer
+arrives. Every waiter also re-issues after ``RETRY_BACKSTOP`` cycles.
+
+The lock table has one entry per job slot. The lookup that finds a page FAR
+(read or write) or ZERO (write) takes a free entry in the same pipeline
+operation and sends a ``job_start_t`` to the migration engine. On a miss the
+fill does this, so a cold far read does not pay for a second lookup. A lock
+entry is free only when the migration engine reports the matching job slot
+idle, which includes having no memory response still owed to it.
+
+Jobs
+----
+
+A demand promotion pops a frame, waits for a stream buffer, reads
+``ceil(length/32)`` far beats into it and starts the decoder. The decoder
+writes every line to the new frame through the engine and forwards the lines
+a waiting read needs straight into the tracker's reserved slots, once the
+stream's CRC has checked. After every frame write has its B the engine
+commits the page NEAR, queues the far slot for freeing and unlocks. With no
+free frame a read runs as a serve job and the page stays FAR.
+
+A demotion locks a NEAR page for the sweep, waits until the tracker has no
+write to the page outstanding, streams the frame into the compressor and
+then makes one conditional commit. If a host write set the lock's abort flag
+in the meantime nothing is committed. Otherwise the page becomes ZERO, stays
+NEAR as incompressible, or is written to a freshly allocated far slot and
+becomes FAR once every far write has its B.
+
+Freed frames and slots go through one delayed path in the migration engine.
+A frame returns to the allocator only after every write to it has its B and
+the tracker reports no transaction holding a translation to it.
+
+Protocol models
+---------------
+
+Two Murphi models (``make model``) check the page protocol and the metadata
+pipeline before and alongside the RTL. Their scope and findings are in the
+verification plan.

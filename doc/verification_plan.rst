@@ -1,0 +1,173 @@
+Verification plan
+=================
+
+The block is verified at the top level against one transaction-level
+reference model, written from the interface specification without reading
+the RTL. The decompressor and the compressor, the two hardest units, also
+have benches of their own with liblz4 as the independent codec. The
+metadata unit has a unit bench with its own model of the table. The shared
+modules have a small bench. Expected values come from the reference model,
+liblz4 or zlib, never from the design.
+
+Benches
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Scope
+     - Reference
+   * - ``dv/tb/top``
+     - ``mtc_top`` with host driver, near and far memory models, APB driver
+     - transaction-level model of pages, entries and tiers, liblz4, zlib
+   * - ``dv/tb/decomp``
+     - ``mtc_decomp`` alone, corpus and crafted streams, fuzzing
+     - ``LZ4_decompress_safe`` at 4,096 bytes, zlib ``crc32``
+   * - ``dv/tb/comp``
+     - ``mtc_comp`` alone, corpus pages
+     - ``LZ4_decompress_safe``, ``LZ4_compress_default`` for the size ratio
+   * - ``dv/tb/meta``
+     - ``mtc_meta`` alone with a near memory model
+     - a model of the table and the cache rules
+   * - ``dv/tb/infra``
+     - FIFO, CRC-32, SECDED codec, near-port arbiter
+     - table-driven CRC, scoreboards
+
+The test list is ``dv/tests.list``. ``make test`` builds every bench and runs
+every line on fixed seeds with assertions on and random initial state. A line
+marked ``known`` is a test that fails on the current design and is listed in
+the known issues. It is run and reported, but does not fail the suite.
+
+Corpus
+------
+
+The corpus is built by the benches themselves from ELF files and Python
+sources found on the machine, cut into 4 KiB pages, plus zero, random and
+repeating pages. The list of files used is printed by each run. Far pages for
+the top-level tests are compressed with ``LZ4_compress_default`` and
+``LZ4_compress_HC``.
+
+Invariants
+----------
+
+The reference model checks these in every top-level test:
+
+* A host read returns the last data written to that line, or poison.
+* Each far sector and each near frame belongs to at most one page.
+* Every job ends within its bound, and every host transaction completes
+  (a cycle watchdog fails the test when nothing moves).
+* Responses of one ID come back in order, and R beats of different reads are
+  never interleaved.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+   * - every burst type (INCR, WRAP, FIXED) with every size, ARLEN/AWLEN 255
+     - top
+   * - every hazard pair on one line (RAW, WAR, WAW) and a read behind a write to a ZERO page with the lock table full
+     - top
+   * - metadata hit, miss, eviction of a dirty entry, victim-buffer hit
+     - top, meta
+   * - every retry reason and its wake-up, including a wake-up in the pipeline window
+     - meta, top
+   * - single-bit and double-bit entry errors, fill SLVERR, write-back SLVERR with a newer victim of the same page
+     - top, meta
+   * - every decoder error code, offsets 1 to 15 crossing a 16-byte beat, overlapping copies at offset 1
+     - decomp
+   * - far SLVERR on the last beat of a stream, far bit flips
+     - decomp, top
+   * - four far jobs at once with the far model reordering
+     - top
+   * - zero, incompressible and compressible demotion, each with a host write between compression and commit
+     - top
+   * - empty free ring during demotions, double free and out-of-range index in a ring
+     - top
+   * - reset in mid-traffic, and an access in the first cycle after reset
+     - top
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Required
+     - Measured by
+   * - random near reads, 60-cycle model, warm metadata
+     - at least 0.9 lines per cycle
+     - ``make test`` (top)
+   * - added latency on a metadata hit
+     - at most 6 cycles
+     - ``make test`` (top)
+   * - last line of an ``LZ4_compress_default`` far page, first beat after AR
+     - within 420 cycles at 60 cycles of far latency, with a metadata hit and a miss
+     - ``make test`` (top)
+   * - any stream, however malformed
+     - ends within 1,200 cycles
+     - ``make test`` (decomp, top)
+   * - compressed size over the corpus
+     - at most 1.25 times ``LZ4_compress_default``
+     - ``make test`` (comp)
+   * - fuzzed streams
+     - 200,000 with no hang, no out-of-buffer write, no data after an error,
+       at least 99.9% agreement with ``LZ4_decompress_safe``
+     - ``make fuzz`` (all), ``make test`` (a fixed subset)
+
+Protocol models
+---------------
+
+``make model`` runs two Murphi models with rumur, compiled with ``-O2
+-mcx16``. Each finishes in seconds.
+
+The page-protocol model (``model/page_protocol.m``) has one page, one frame,
+one far slot, two host requests to one line and one job slot, which another
+page can occupy. Each rule is one atomic step of one unit: acceptance, hazard
+wait, lookup, answer delivery, wake-ups, near accesses, job steps, commits,
+unlocks and the delayed free path. One far stream error, near write error or
+far write error can be injected. It checks that every read returns the last
+completed write or poison (poison only after an error), that a NEAR page owns
+its frame and a FAR page its far slot, that no host access goes through a
+stale translation, that commits and unlocks happen only under a lock, and
+that the system never gets stuck short of completing every request. It leaves
+out the cache (every lookup is one pipeline operation), narrow bursts,
+several lines per page, watchdogs and allocator faults.
+
+The metadata-pipeline model (``model/meta_pipeline.m``) is cycle by cycle:
+one set of one way, two pages, two MSHRs, a two-entry victim buffer, one lock
+entry, two requesters and a pipeline whose answer is decided one cycle after
+issue and delivered one cycle later. The near memory answers fills and
+write-backs in any order and can fail one write-back. It checks that a
+resident entry is always the newest copy, that a fill never installs a stale
+entry, that the table never goes backwards, that at most one write-back per
+entry is in flight, and that no requester is left waiting. It leaves out the
+four-failure path of write-backs, SECDED errors and range checks, and more
+than one set.
+
+Each check was seen to fail on a copy of a model with the matching rule
+broken (a ZERO commit that ignores the abort flag, a lookup taken before the
+hazard wait, a fill that ignores the victim buffer, a newer write-back issued
+beside an older one, and a waiter deaf while its answer is in the pipeline).
+
+What had to be decided while writing them is now in the specification:
+
+* A waiter counts a wake-up that passes while its retry answer is still in
+  the pipeline. Without this the pipeline model deadlocks (a requester
+  misses the only fill that would wake it).
+* A newer victim of a page is held behind the older one's write-back, also
+  across a failed write-back. Issuing the newer one after the older one
+  failed lets the retried older data land last and the table go backwards.
+* A transaction that waited for a hazard looks the page up only after the
+  hazard clears. Looking up before the wait returns zeros for a read behind a
+  write to a ZERO page.
+* Every demotion outcome, ZERO included, is one commit conditional on the
+  abort flag. A ZERO commit that ignores the flag loses a host write.
+
+Each of these is a directed top-level or unit test, listed in the design
+review table.
