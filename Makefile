@@ -39,3 +39,31 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Synthesis and timing of the whole block in the stock flow, in a work folder
+# outside the repository
+FLOW_WORK ?= $(or $(TMPDIR),/tmp)/mtc-flow
+FLOW_MAKE = $(MAKE) -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  MTC_ROOT=$(CURDIR) NUM_CORES=$(JOBS) WORK_HOME=$(FLOW_WORK)
+
+synth:
+	mkdir -p $(FLOW_WORK)
+	TMPDIR=/tmp $(FLOW_MAKE) synth
+	TMPDIR=/tmp $(FLOW_MAKE) floorplan
+	python3 syn/report.py $(FLOW_WORK)
+
+pnr:
+	mkdir -p $(FLOW_WORK)
+	TMPDIR=/tmp $(FLOW_MAKE)
+	python3 syn/report.py $(FLOW_WORK)
+
+# Proofs at small sizes; an undecided or failed proof fails the target
+FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+formal:
+	mkdir -p $(BUILD)/formal
+	set -e; for job in $(FORMAL_JOBS); do \
+	  (cd dv/formal && sby -f $$job.sby -d $(abspath $(BUILD))/formal/$$job prove > /dev/null) || \
+	    { tail -20 $(BUILD)/formal/$$job/logfile.txt; exit 1; }; \
+	  grep -q "DONE (PASS" $(BUILD)/formal/$$job/logfile.txt; \
+	  echo "formal $$job: PASS"; \
+	done

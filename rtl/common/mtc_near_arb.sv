@@ -37,6 +37,14 @@ module mtc_near_arb
   assign ar_background = src_req_i[NearSrcMig].ar_background;
   assign aw_background = src_req_i[NearSrcMig].aw_background;
 
+  logic                write_order_full;
+  logic                write_order_empty;
+  logic [NearSrcW-1:0] write_order_head;
+  logic                aw_fire;
+  logic                w_fire;
+  logic [NearSrcW-1:0] w_source;
+  logic                w_source_valid;
+
   // Address channel grants
   logic [NearSrcW-1:0] ar_grant;
   logic                ar_grant_valid;
@@ -68,13 +76,6 @@ module mtc_near_arb
   );
 
   // Write order
-  logic                write_order_full;
-  logic                write_order_empty;
-  logic [NearSrcW-1:0] write_order_head;
-  logic                aw_fire;
-  logic                w_fire;
-  logic [NearSrcW-1:0] w_source;
-  logic                w_source_valid;
 
   assign aw_fire = aw_grant_valid && near_rsp_i.aw_ready && !write_order_full;
 
@@ -153,6 +154,11 @@ module mtc_near_arb
                         near_req_o.ar_valid && $stable(near_req_o.ar), clk_i, rst_ni)
   `MTC_ASSERT(AwStable, near_req_o.aw_valid && !near_rsp_i.aw_ready |=>
                         near_req_o.aw_valid && $stable(near_req_o.aw), clk_i, rst_ni)
+  `MTC_ASSERT(RRoutedBySource, near_rsp_i.r_valid |->
+                               src_rsp_o[near_rsp_i.r.id[NearIdW-1-:NearSrcW]].r_valid, clk_i, rst_ni)
+  `MTC_ASSERT(BRoutedBySource, near_rsp_i.b_valid |->
+                               src_rsp_o[near_rsp_i.b.id[NearIdW-1-:NearSrcW]].b_valid, clk_i, rst_ni)
+  `MTC_ASSERT(WFromOldestAw, near_req_o.w_valid |-> !write_order_empty || aw_fire, clk_i, rst_ni)
   `MTC_ASSERT(WOrderNotOverflowed, aw_fire |-> !write_order_full, clk_i, rst_ni)
   `MTC_ASSERT(ROnlyOneSource, $onehot0({src_rsp_o[3].r_valid, src_rsp_o[2].r_valid,
                                         src_rsp_o[1].r_valid, src_rsp_o[0].r_valid}), clk_i, rst_ni)

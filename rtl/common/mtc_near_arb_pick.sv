@@ -92,5 +92,7 @@ module mtc_near_arb_pick
   end
 
   `MTC_ASSERT(HeldRequestStays, held_q |-> request_i[held_grant_q], clk_i, rst_ni)
+  `MTC_ASSERT(MetaWinsFreshGrant, !held_q && request_i[NearSrcMeta] |-> grant_o == NearSrcMeta,
+              clk_i, rst_ni)
   `MTC_ASSERT(GrantIsRequested, valid_o |-> request_i[grant_o], clk_i, rst_ni)
 endmodule

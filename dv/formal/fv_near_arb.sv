@@ -1,0 +1,100 @@
+// Formal harness of the near-port arbiter: free sources that hold their
+// requests until taken, a free memory, and properties of one expression each
+module fv_near_arb
+  import mtc_pkg::*;
+(
+  input logic            clk_i,
+  input logic            rst_ni,
+  input near_req_t [3:0] src_req_i,
+  input near_rsp_t       near_rsp_i
+);
+  near_rsp_t [3:0] src_rsp;
+  near_req_t       near_req;
+
+  mtc_near_arb u_arb (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .src_req_i (src_req_i),
+    .src_rsp_o (src_rsp),
+    .near_req_o(near_req),
+    .near_rsp_i(near_rsp_i)
+  );
+
+  logic past_valid_q = 1'b0;
+  always_ff @(posedge clk_i) past_valid_q <= 1'b1;
+
+  // Reset in the first cycle only
+  always_comb if (!past_valid_q) assume (!rst_ni);
+  always_comb if (past_valid_q) assume (rst_ni);
+
+  // Sources follow AXI: a request stays until it is taken, with its payload
+  for (genvar source = 0; source < 4; source++) begin : g_source
+    always_ff @(posedge clk_i) begin
+      if (past_valid_q && rst_ni && $past(rst_ni)) begin
+        if ($past(src_req_i[source].ar_valid && !src_rsp[source].ar_ready)) begin
+          assume (src_req_i[source].ar_valid);
+          assume (src_req_i[source].ar == $past(src_req_i[source].ar));
+          assume (src_req_i[source].ar_background == $past(src_req_i[source].ar_background));
+        end
+        if ($past(src_req_i[source].aw_valid && !src_rsp[source].aw_ready)) begin
+          assume (src_req_i[source].aw_valid);
+          assume (src_req_i[source].aw == $past(src_req_i[source].aw));
+          assume (src_req_i[source].aw_background == $past(src_req_i[source].aw_background));
+        end
+      end
+    end
+    always_comb begin
+      assume (src_req_i[source].r_ready);
+      assume (src_req_i[source].b_ready);
+    end
+  end
+
+  // An address held by the memory never changes under its valid
+  always_ff @(posedge clk_i) begin
+    if (past_valid_q && rst_ni && $past(rst_ni)) begin
+      if ($past(near_req.ar_valid && !near_rsp_i.ar_ready)) begin
+        assert (near_req.ar_valid);
+        assert (near_req.ar == $past(near_req.ar));
+      end
+      if ($past(near_req.aw_valid && !near_rsp_i.aw_ready)) begin
+        assert (near_req.aw_valid);
+        assert (near_req.aw == $past(near_req.aw));
+      end
+    end
+  end
+
+  // Exactly one source sees each R and B beat, with its own tag
+  always_comb begin
+    if (rst_ni) begin
+      for (int source = 0; source < 4; source++) begin
+        assert (src_rsp[source].r_valid == (near_rsp_i.r_valid && near_rsp_i.r.id[7:6] == 2'(source)));
+        assert (src_rsp[source].b_valid == (near_rsp_i.b_valid && near_rsp_i.b.id[7:6] == 2'(source)));
+        if (src_rsp[source].r_valid) assert (src_rsp[source].r.id[5:0] == near_rsp_i.r.id[5:0]);
+      end
+      assert (near_req.r_ready);
+      assert (near_req.b_ready);
+    end
+  end
+
+  // An issued ID carries the granted source and that source's tag
+  always_comb begin
+    if (rst_ni && near_req.ar_valid && near_rsp_i.ar_ready) begin
+      assert (src_rsp[near_req.ar.id[7:6]].ar_ready);
+      assert (src_req_i[near_req.ar.id[7:6]].ar.id[5:0] == near_req.ar.id[5:0]);
+    end
+  end
+
+  // Metadata requests are never passed over by a fresh grant
+  always_comb begin
+    if (rst_ni && src_req_i[0].ar_valid && near_req.ar_valid && near_rsp_i.ar_ready)
+      assert (near_req.ar.id[7:6] == 2'd0 || u_arb.u_ar_pick.held_q);
+  end
+
+  // A W beat is only ever taken from the source whose AW is oldest
+  always_comb begin
+    if (rst_ni && near_req.w_valid) begin
+      assert (src_rsp[u_arb.w_source].w_ready == near_rsp_i.w_ready);
+      assert (!u_arb.write_order_empty || (near_req.aw_valid && near_rsp_i.aw_ready));
+    end
+  end
+endmodule

@@ -1,0 +1,27 @@
+# OpenROAD flow configuration of the whole block on ASAP7
+export DESIGN_NAME = mtc_top
+export DESIGN_NICKNAME = mtc
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(addprefix $(MTC_ROOT)/,$(shell sed -n '/^[^+]/p' $(MTC_ROOT)/rtl/mtc.f))
+export VERILOG_INCLUDE_DIRS = $(MTC_ROOT)/rtl/common
+export VERILOG_DEFINES = -D SYNTHESIS
+export SDC_FILE = $(MTC_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+MTC_MACROS = fakeregfile_64x64 fakeregfile_128x64 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x256 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(MTC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MTC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
