@@ -91,6 +91,51 @@ Cover points
    * - reset in mid-traffic, and an access in the first cycle after reset
      - top
 
+Directed top-level scenarios
+----------------------------
+
+Each scenario below is a directed test of its own in ``dv/tests.list``, on top
+of the random tests. They come from the design review and the protocol
+models.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Expected outcome
+   * - back-to-back writes to one ZERO page, two reads of one FAR page
+     - one job per page, every write lands, both reads return the page
+   * - a sweep promotion racing a demand promotion of one page
+     - one job, the page comes near once
+   * - a host write between compression and commit of a demotion, for a compressible, an all-zero and an incompressible page
+     - the demotion aborts, the page stays NEAR, the write is kept
+   * - far SLVERR on the last beat of a stream while the near model reorders the frame writes
+     - poison, log, page QUARANTINED, the new frame is never reused while a write to it is outstanding
+   * - a job watchdog ending with a frame write outstanding, a release command racing a held host write
+     - the frame or slot returns to the allocator only after the write's B
+   * - four far jobs at once with the far model reordering across IDs
+     - every job completes, ``far_rready_o`` never drops
+   * - near SLVERR on a promotion write, a zero-fill write and a demotion read
+     - the job fails before it commits, the page keeps its old state
+   * - metadata entries with valid check bits but a bad length or class
+     - QUARANTINED, logged, no far read issued
+   * - cold metadata over many more than 16 pages, a set with four locked pages
+     - every request completes
+   * - narrow INCR, WRAP and FIXED reads and writes with ARLEN and AWLEN 255
+     - accepted and completed, data as the model predicts
+   * - a promotion under saturating host writes, a far read while background promotions run
+     - the promotion ends within its bound, the far read is served ahead of the background job
+   * - a read behind a write to the same line of a ZERO page while every lock entry is in use
+     - the read returns the write's data
+   * - a table region whose write-backs always fail
+     - its pages read QUARANTINED, other pages of the same sets keep working
+   * - a write-back that fails while a newer copy of the same entry is evicted
+     - the table ends with the newer copy
+   * - flush, allocator save, reset, allocator restore, with live NEAR and FAR pages
+     - every page reads back, no frame or slot is handed out twice
+   * - a full near tier, host reads of many FAR pages and a write to a FAR page
+     - reads are served, the write completes once demotion frees a frame
+
 Targets
 -------
 
