@@ -1,0 +1,613 @@
+// Write trackers of the host port. An AW is accepted when a tracker is free,
+// and the write takes its line slots when its W beats start. It looks up its
+// page at once, or after every older overlapping read has its data and every
+// older overlapping write its B. Once all its W beats are merged, a write to a
+// NEAR page goes out as one full-line INCR burst with the merged strobes, and
+// B answers follow the order of AWs per ID.
+module mtc_host_write
+  import mtc_pkg::*;
+(
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  mtc_cfg_t                             cfg_i,
+  input  logic                                 active_i,
+  input  logic                                 hold_i,
+  output logic                                 stage_valid_o,
+
+  input  logic                                 aw_valid_i,
+  input  host_ax_t                             aw_i,
+  output logic                                 aw_ready_o,
+  input  logic                                 w_valid_i,
+  input  host_w_t                              w_i,
+  output logic                                 w_ready_o,
+  output logic                                 b_valid_o,
+  output host_b_t                              b_o,
+  input  logic                                 b_ready_i,
+
+  // read trackers, for the hazard check
+  input  logic [ReadTrackers-1:0]              rd_hazard_i,
+  input  logic [ReadTrackers-1:0][PageW-1:0]   rd_page_i,
+  input  logic [ReadTrackers-1:0][LineW-1:0]   rd_first_i,
+  input  logic [ReadTrackers-1:0][LineW-1:0]   rd_last_i,
+  input  logic [ReadTrackers-1:0]              rd_done_i,
+
+  // write trackers, for the read hazard check and the drain queries
+  output logic [WriteTrackers-1:0]             hazard_o,
+  output logic [WriteTrackers-1:0][PageW-1:0]  page_o,
+  output logic [WriteTrackers-1:0][LineW-1:0]  first_o,
+  output logic [WriteTrackers-1:0][LineW-1:0]  last_o,
+  output logic [WriteTrackers-1:0]             done_o,
+  output logic [WriteTrackers-1:0]             xlat_o,
+  output logic [WriteTrackers-1:0][FrameW-1:0] frame_o,
+  output logic                                 alloc_any_o,
+  output logic                                 alloc_o,
+  output logic [WriteTagW-1:0]                 alloc_tag_o,
+  output logic [PageW-1:0]                     alloc_page_o,
+  output logic [LineW-1:0]                     alloc_first_o,
+  output logic [LineW-1:0]                     alloc_last_o,
+
+  // metadata lookups
+  output logic                                 new_lookup_o,
+  output logic [WriteTagW-1:0]                 new_tag_o,
+  output logic [PageW-1:0]                     new_page_o,
+  output logic [LineW-1:0]                     new_first_o,
+  output logic [LineW-1:0]                     new_last_o,
+  output logic [WriteTrackers-1:0]             lookup_pending_o,
+  input  logic                                 issue_i,
+  input  logic [WriteTagW-1:0]                 issue_tag_i,
+  input  meta_rsp_t                            meta_rsp_i,
+  input  meta_wake_t                           meta_wake_i,
+  input  logic                                 tick_i,
+
+  output logic                                 near_aw_valid_o,
+  output near_ax_t                             near_aw_o,
+  input  logic                                 near_aw_ready_i,
+  output logic                                 near_w_valid_o,
+  output near_w_t                              near_w_o,
+  input  logic                                 near_w_ready_i,
+  input  logic                                 near_b_valid_i,
+  input  near_b_t                              near_b_i,
+
+  output logic                                 err_slverr_o,
+  output logic                                 err_capacity_o,
+  output logic [PageW-1:0]                     err_slverr_page_o,
+  output logic [PageW-1:0]                     err_capacity_page_o
+);
+  `include "mtc_assert.svh"
+
+  typedef enum logic [2:0] {
+    WrFree,
+    WrHazard,
+    WrLookup,
+    WrNear,
+    WrIssued,
+    WrDone,
+    WrNoData
+  } wr_state_e;
+
+  typedef struct packed {
+    wr_state_e                state;
+    logic [HostIdW-1:0]       id;
+    logic [PageW-1:0]         page;
+    logic [FrameW-1:0]        frame;
+    logic [LineW-1:0]         first;
+    logic [LineW-1:0]         last;
+    logic [LineCountW-1:0]    count;
+    logic [LineW-1:0]         base;
+    logic [11:0]              addr;
+    logic [11:0]              wrap_mask;
+    logic [2:0]               size;
+    logic                     fixed;
+    logic [7:0]               len;
+    axi_resp_e                resp;
+    logic                     has_pred;
+    logic [WriteTagW-1:0]     pred;
+    logic                     is_tail;
+    logic                     w_done;
+    logic                     slots_freed;
+    logic                     finished;
+    logic [ReadTrackers-1:0]  read_deps;
+    logic [WriteTrackers-1:0] write_deps;
+  } wr_entry_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [HostIdW-1:0]    id;
+    logic [PageW-1:0]      page;
+    logic [11:0]           addr;
+    logic [11:0]           wrap_mask;
+    logic [2:0]            size;
+    logic                  fixed;
+    logic [7:0]            len;
+    logic [LineW-1:0]      first;
+    logic [LineW-1:0]      last;
+    logic [LineW-1:0]      start;
+    logic [LineCountW-1:0] count;
+  } wr_stage_t;
+
+  wr_entry_t [WriteTrackers-1:0] entry_q;
+  wr_entry_t [WriteTrackers-1:0] entry_d;
+  wr_stage_t                     stage_q;
+  wr_stage_t                     stage_d;
+  wr_stage_t                     decoded;
+
+  // AW decode
+  mtc_host_burst u_aw_burst (
+    .addr_i      (aw_i.addr[11:0]),
+    .len_i       (aw_i.len),
+    .size_i      (aw_i.size),
+    .burst_i     (aw_i.burst),
+    .size_o      (decoded.size),
+    .fixed_o     (decoded.fixed),
+    .wrap_mask_o (decoded.wrap_mask),
+    .first_line_o(decoded.first),
+    .last_line_o (decoded.last),
+    .start_line_o(decoded.start),
+    .line_count_o(decoded.count)
+  );
+
+  assign decoded.valid = 1'b1;
+  assign decoded.id = aw_i.id;
+  assign decoded.page = aw_i.addr[HostAddrW-1:12];
+  assign decoded.addr = aw_i.addr[11:0];
+  assign decoded.len = aw_i.len;
+
+  logic                     alloc;
+  logic                     tracker_free;
+  logic [WriteTagW-1:0]     alloc_tag;
+  logic [LineW-1:0]         slot_base;
+  logic [LineCountW-1:0]    slot_free_run;
+  logic                     alloc_decerr;
+  logic                     alloc_disabled;
+  logic [ReadTrackers-1:0]  alloc_read_deps;
+  logic [WriteTrackers-1:0] alloc_write_deps;
+  logic                     pred_found;
+  logic [WriteTagW-1:0]     pred_tag;
+  logic [WriteTrackers-1:0] lookup_start;
+  logic [WriteTrackers-1:0] lookup_busy;
+  logic [WriteTrackers-1:0] lookup_ok;
+  logic [WriteTrackers-1:0] lookup_job;
+  logic [WriteTrackers-1:0] lookup_fail;
+  logic [WriteTrackers-1:0] lookup_timeout;
+  logic [WriteTrackers-1:0] finished_now;
+  logic [WriteTrackers-1:0] released;
+  logic [WriteTrackers-1:0] looking;
+  logic                     release_valid;
+  logic [WriteTagW-1:0]     release_tag;
+
+  function automatic logic overlaps(input logic [LineW-1:0] a_first, input logic [LineW-1:0] a_last,
+                                    input logic [LineW-1:0] b_first, input logic [LineW-1:0] b_last);
+    return !(a_last < b_first || b_last < a_first);
+  endfunction
+
+  always_comb begin
+    tracker_free = 1'b0;
+    alloc_tag = '0;
+    for (int i = WriteTrackers - 1; i >= 0; i--) begin
+      if (entry_q[i].state == WrFree) begin
+        tracker_free = 1'b1;
+        alloc_tag = WriteTagW'(i);
+      end
+    end
+  end
+
+  assign alloc = stage_q.valid && tracker_free && !hold_i;
+  assign stage_valid_o = stage_q.valid;
+  assign alloc_any_o = alloc;
+  assign aw_ready_o = active_i && (!stage_q.valid || alloc);
+  assign stage_d = (aw_valid_i && aw_ready_o) ? decoded :
+                   (alloc ? '0 : stage_q);
+
+  // A disabled block answers SLVERR even outside the page count
+  assign alloc_decerr = cfg_i.enable && ({1'b0, stage_q.page} >= cfg_i.page_count);
+  assign alloc_disabled = !cfg_i.enable;
+
+  // Older overlapping reads and writes
+  always_comb begin
+    alloc_read_deps = '0;
+    alloc_write_deps = '0;
+    for (int r = 0; r < ReadTrackers; r++) begin
+      if (rd_hazard_i[r] && !rd_done_i[r] && rd_page_i[r] == stage_q.page &&
+          overlaps(rd_first_i[r], rd_last_i[r], stage_q.first, stage_q.last)) begin
+        alloc_read_deps[r] = 1'b1;
+      end
+    end
+    for (int w = 0; w < WriteTrackers; w++) begin
+      if (hazard_o[w] && !done_o[w] && entry_q[w].page == stage_q.page &&
+          overlaps(entry_q[w].first, entry_q[w].last, stage_q.first, stage_q.last)) begin
+        alloc_write_deps[w] = 1'b1;
+      end
+    end
+    if (alloc_decerr || alloc_disabled) begin
+      alloc_read_deps = '0;
+      alloc_write_deps = '0;
+    end
+  end
+
+  always_comb begin
+    pred_found = 1'b0;
+    pred_tag = '0;
+    for (int i = 0; i < WriteTrackers; i++) begin
+      if (entry_q[i].state != WrFree && entry_q[i].is_tail && !released[i] &&
+          entry_q[i].id == stage_q.id) begin
+        pred_found = 1'b1;
+        pred_tag = WriteTagW'(i);
+      end
+    end
+  end
+
+  assign new_lookup_o = alloc && !alloc_decerr && !alloc_disabled &&
+                        (alloc_read_deps == '0) && (alloc_write_deps == '0);
+  assign new_tag_o = alloc_tag;
+  assign new_page_o = stage_q.page;
+  assign new_first_o = stage_q.first;
+  assign new_last_o = stage_q.last;
+
+  // A write allocated this cycle is older than a read allocated with it
+  assign alloc_o = alloc && !alloc_decerr && !alloc_disabled;
+  assign alloc_tag_o = alloc_tag;
+  assign alloc_page_o = stage_q.page;
+  assign alloc_first_o = stage_q.first;
+  assign alloc_last_o = stage_q.last;
+
+  // Slots are taken when the W beats of a write start, and go back after the
+  // last near W beat, or once a write without memory access has all its W
+  // beats
+  logic                 near_release;
+  logic                 slot_alloc;
+  logic [WriteTagW-1:0] head_tag;
+  logic [WriteTagW-1:0] near_release_tag;
+  logic [WriteTrackers-1:0] drop_ready;
+  logic                 drop_valid;
+  logic [WriteTagW-1:0] drop_tag;
+
+  for (genvar i = 0; i < WriteTrackers; i++) begin : g_drop
+    assign drop_ready[i] = entry_q[i].state == WrNoData && entry_q[i].w_done &&
+                           !entry_q[i].slots_freed;
+  end
+
+  always_comb begin
+    drop_valid = 1'b0;
+    drop_tag = '0;
+    for (int i = WriteTrackers - 1; i >= 0; i--) begin
+      if (drop_ready[i]) begin
+        drop_valid = 1'b1;
+        drop_tag = WriteTagW'(i);
+      end
+    end
+  end
+
+  mtc_host_slots #(
+    .Slots(WriteSlots),
+    .Frees(2)
+  ) u_slots (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .alloc_i      (slot_alloc),
+    .alloc_count_i(entry_q[head_tag].count),
+    .base_o       (slot_base),
+    .free_run_o   (slot_free_run),
+    .free_i       ({drop_valid, near_release}),
+    .free_base_i  ({entry_q[drop_tag].base, entry_q[near_release_tag].base}),
+    .free_count_i ({entry_q[drop_tag].count, entry_q[near_release_tag].count})
+  );
+
+  for (genvar i = 0; i < WriteTrackers; i++) begin : g_lookup
+    logic [PageW-1:0] lookup_page;
+
+    assign lookup_page = (alloc && alloc_tag == WriteTagW'(i)) ? stage_q.page : entry_q[i].page;
+
+    mtc_host_lookup #(
+      .IsWrite(1'b1)
+    ) u_lookup (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .timeout_i  (cfg_i.write_wait_timeout),
+      .start_i    (lookup_start[i]),
+      .issue_i    (issue_i && issue_tag_i == WriteTagW'(i)),
+      .rsp_valid_i(meta_rsp_i.valid && meta_rsp_i.tag[WriteTagW-1:0] == WriteTagW'(i)),
+      .status_i   (meta_rsp_i.status),
+      .reason_i   (meta_rsp_i.reason),
+      .page_i     (lookup_page),
+      .tag_i      ({1'b1, (MetaTagW - 1)'(i)}),
+      .wake_i     (meta_wake_i),
+      .tick_i     (tick_i),
+      .pending_o  (lookup_pending_o[i]),
+      .busy_o     (lookup_busy[i]),
+      .ok_o       (lookup_ok[i]),
+      .job_o      (lookup_job[i]),
+      .fail_o     (lookup_fail[i]),
+      .timeout_o  (lookup_timeout[i])
+    );
+  end
+
+  // Near AW issue
+  logic [WriteTrackers-1:0] issue_ready;
+  logic                     aw_pick_valid;
+  logic [WriteTagW-1:0]     aw_pick_tag;
+  logic                     aw_load;
+  logic                     near_aw_valid_q;
+  near_ax_t                 near_aw_q;
+  logic                     aw_sent;
+
+  for (genvar i = 0; i < WriteTrackers; i++) begin : g_issue
+    assign issue_ready[i] = entry_q[i].state == WrNear && entry_q[i].w_done;
+  end
+
+  assign aw_load = !near_aw_valid_q || near_aw_ready_i;
+  assign aw_sent = near_aw_valid_q && near_aw_ready_i;
+
+  mtc_host_pick #(
+    .N(WriteTrackers)
+  ) u_aw_pick (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .request_i(issue_ready),
+    .take_i   (aw_load && aw_pick_valid),
+    .valid_o  (aw_pick_valid),
+    .index_o  (aw_pick_tag)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_aw_valid_q <= 1'b0;
+      near_aw_q <= '0;
+    end else if (aw_load) begin
+      near_aw_valid_q <= aw_pick_valid;
+      near_aw_q.id <= NearIdW'(aw_pick_tag);
+      near_aw_q.addr <= frame_line_addr(cfg_i.frame_base, entry_q[aw_pick_tag].frame,
+                                        entry_q[aw_pick_tag].first);
+      near_aw_q.len <= 8'(entry_q[aw_pick_tag].count - LineCountW'(1));
+      near_aw_q.size <= SizeLine;
+      near_aw_q.burst <= BurstIncr;
+    end
+  end
+
+  assign near_aw_valid_o = near_aw_valid_q;
+  assign near_aw_o = near_aw_q;
+
+  // Data buffer
+  logic [WriteTagW-1:0] near_head_tag;
+  logic                 w_done;
+  logic [WriteTagW-1:0] w_done_tag;
+
+  mtc_host_write_data u_data (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .active_i          (active_i),
+    .w_valid_i         (w_valid_i),
+    .w_i               (w_i),
+    .w_ready_o         (w_ready_o),
+    .alloc_i           (alloc),
+    .alloc_tag_i       (alloc_tag),
+    .head_tag_o        (head_tag),
+    .head_count_i      (entry_q[head_tag].count),
+    .slot_base_i       (slot_base),
+    .slot_free_run_i   (slot_free_run),
+    .slot_alloc_o      (slot_alloc),
+    .head_addr_i       (entry_q[head_tag].addr),
+    .head_wrap_mask_i  (entry_q[head_tag].wrap_mask),
+    .head_size_i       (entry_q[head_tag].size),
+    .head_fixed_i      (entry_q[head_tag].fixed),
+    .head_len_i        (entry_q[head_tag].len),
+    .head_first_i      (entry_q[head_tag].first),
+    .w_done_o          (w_done),
+    .w_done_tag_o      (w_done_tag),
+    .aw_sent_i         (aw_sent),
+    .aw_sent_tag_i     (near_aw_q.id[WriteTagW-1:0]),
+    .near_head_tag_o   (near_head_tag),
+    .near_head_base_i  (entry_q[near_head_tag].base),
+    .near_head_count_i (entry_q[near_head_tag].count),
+    .near_w_valid_o    (near_w_valid_o),
+    .near_w_o          (near_w_o),
+    .near_w_ready_i    (near_w_ready_i),
+    .near_release_o    (near_release),
+    .near_release_tag_o(near_release_tag)
+  );
+
+  // B answers
+  logic [WriteTrackers-1:0] b_ready;
+  logic                     b_pick_valid;
+  logic [WriteTagW-1:0]     b_pick_tag;
+  logic                     b_load;
+  logic                     b_valid_q;
+  host_b_t                  b_q;
+
+  for (genvar i = 0; i < WriteTrackers; i++) begin : g_b
+    assign b_ready[i] = !entry_q[i].has_pred &&
+                        (entry_q[i].state == WrDone ||
+                         (entry_q[i].state == WrNoData && entry_q[i].slots_freed));
+  end
+
+  assign b_load = !b_valid_q || b_ready_i;
+  assign release_valid = b_load && b_pick_valid;
+  assign release_tag = b_pick_tag;
+
+  mtc_host_pick #(
+    .N(WriteTrackers)
+  ) u_b_pick (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .request_i(b_ready),
+    .take_i   (release_valid),
+    .valid_o  (b_pick_valid),
+    .index_o  (b_pick_tag)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_q <= '0;
+    end else if (b_load) begin
+      b_valid_q <= b_pick_valid;
+      b_q.id <= entry_q[b_pick_tag].id;
+      b_q.resp <= entry_q[b_pick_tag].resp;
+    end
+  end
+
+  assign b_valid_o = b_valid_q;
+  assign b_o = b_q;
+
+  // Writes that can no longer change memory
+  always_comb begin
+    finished_now = (meta_rsp_i.fields.state == PageNear) ? '0 : lookup_ok;
+    finished_now |= lookup_job | lookup_fail | lookup_timeout;
+    if (near_b_valid_i) finished_now[near_b_i.id[WriteTagW-1:0]] = 1'b1;
+  end
+
+  // Error reports
+  logic [WriteTagW-1:0] near_b_tag;
+
+  assign near_b_tag = near_b_i.id[WriteTagW-1:0];
+  assign err_slverr_o = near_b_valid_i && near_b_i.resp[1];
+  assign err_slverr_page_o = entry_q[near_b_tag].page;
+
+  always_comb begin
+    err_capacity_o = 1'b0;
+    err_capacity_page_o = '0;
+    for (int i = 0; i < WriteTrackers; i++) begin
+      if (lookup_timeout[i]) begin
+        err_capacity_o = 1'b1;
+        err_capacity_page_o = entry_q[i].page;
+      end
+    end
+  end
+
+  // Tracker state, one entry at a time
+  for (genvar i = 0; i < WriteTrackers; i++) begin : g_entry
+    logic b_hit;
+    logic alloc_hit;
+
+    assign b_hit = near_b_valid_i && near_b_tag == WriteTagW'(i);
+    assign alloc_hit = alloc && alloc_tag == WriteTagW'(i);
+
+    always_comb begin
+      entry_d[i] = entry_q[i];
+      lookup_start[i] = 1'b0;
+
+      entry_d[i].read_deps = entry_q[i].read_deps & ~rd_done_i;
+      entry_d[i].write_deps = entry_q[i].write_deps & ~done_o;
+      if (entry_q[i].state == WrHazard && entry_d[i].read_deps == '0 &&
+          entry_d[i].write_deps == '0) begin
+        entry_d[i].state = WrLookup;
+        lookup_start[i] = 1'b1;
+      end
+
+      if (entry_q[i].has_pred && release_valid && entry_q[i].pred == release_tag) begin
+        entry_d[i].has_pred = 1'b0;
+      end
+      if (alloc && pred_found && pred_tag == WriteTagW'(i)) entry_d[i].is_tail = 1'b0;
+
+      if (lookup_ok[i]) begin
+        if (meta_rsp_i.fields.state == PageNear) begin
+          entry_d[i].state = WrNear;
+          entry_d[i].frame = meta_rsp_i.fields.frame;
+        end else begin
+          entry_d[i].state = WrNoData;
+          entry_d[i].resp = RespSlverr;
+          entry_d[i].finished = 1'b1;
+        end
+      end
+      if (lookup_job[i] || lookup_fail[i] || lookup_timeout[i]) begin
+        entry_d[i].state = WrNoData;
+        entry_d[i].resp = RespSlverr;
+        entry_d[i].finished = 1'b1;
+      end
+
+      if (w_done && w_done_tag == WriteTagW'(i)) entry_d[i].w_done = 1'b1;
+      if (slot_alloc && head_tag == WriteTagW'(i)) entry_d[i].base = slot_base;
+      if (aw_load && aw_pick_valid && aw_pick_tag == WriteTagW'(i)) entry_d[i].state = WrIssued;
+      if (drop_valid && drop_tag == WriteTagW'(i)) entry_d[i].slots_freed = 1'b1;
+
+      // Near B
+      if (b_hit) begin
+        entry_d[i].state = WrDone;
+        entry_d[i].finished = 1'b1;
+        if (near_b_i.resp[1]) entry_d[i].resp = RespSlverr;
+      end
+
+      if (released[i]) entry_d[i] = '0;
+
+      if (alloc_hit) begin
+        entry_d[i] = '0;
+        entry_d[i].id = stage_q.id;
+        entry_d[i].page = stage_q.page;
+        entry_d[i].first = stage_q.first;
+        entry_d[i].last = stage_q.last;
+        entry_d[i].count = stage_q.count;
+        entry_d[i].addr = stage_q.addr;
+        entry_d[i].wrap_mask = stage_q.wrap_mask;
+        entry_d[i].size = stage_q.size;
+        entry_d[i].fixed = stage_q.fixed;
+        entry_d[i].len = stage_q.len;
+        entry_d[i].has_pred = pred_found;
+        entry_d[i].pred = pred_tag;
+        entry_d[i].is_tail = 1'b1;
+        entry_d[i].read_deps = alloc_read_deps;
+        entry_d[i].write_deps = alloc_write_deps;
+        if (alloc_decerr) begin
+          entry_d[i].state = WrNoData;
+          entry_d[i].resp = RespDecerr;
+          entry_d[i].finished = 1'b1;
+        end else if (alloc_disabled) begin
+          entry_d[i].state = WrNoData;
+          entry_d[i].resp = RespSlverr;
+          entry_d[i].finished = 1'b1;
+        end else if (alloc_read_deps != '0 || alloc_write_deps != '0) begin
+          entry_d[i].state = WrHazard;
+        end else begin
+          entry_d[i].state = WrLookup;
+          lookup_start[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < WriteTrackers; i++) entry_q[i] <= '0;
+      stage_q <= '0;
+    end else begin
+      entry_q <= entry_d;
+      stage_q <= stage_d;
+    end
+  end
+
+  for (genvar i = 0; i < WriteTrackers; i++) begin : g_export
+    assign released[i] = release_valid && release_tag == WriteTagW'(i);
+    assign looking[i] = entry_q[i].state == WrLookup;
+    assign hazard_o[i] = entry_q[i].state != WrFree && !entry_q[i].finished;
+    assign page_o[i] = entry_q[i].page;
+    assign first_o[i] = entry_q[i].first;
+    assign last_o[i] = entry_q[i].last;
+    assign xlat_o[i] = entry_q[i].state == WrNear || entry_q[i].state == WrIssued;
+    assign frame_o[i] = entry_q[i].frame;
+  end
+
+  assign done_o = finished_now;
+
+  // Checks
+  logic [$clog2(WriteTrackers+1)-1:0] busy_count;
+
+  always_comb begin
+    busy_count = '0;
+    for (int i = 0; i < WriteTrackers; i++) begin
+      busy_count += ($bits(busy_count))'(entry_q[i].state != WrFree);
+    end
+  end
+
+  `MTC_ASSERT(TrackerCountInRange, busy_count <= ($bits(busy_count))'(WriteTrackers), clk_i,
+              rst_ni)
+  `MTC_ASSERT(AnswerWhileLooking, ((lookup_ok | lookup_job | lookup_fail | lookup_timeout) &
+              ~looking) == '0, clk_i, rst_ni)
+  `MTC_ASSERT(NearBOwned, near_b_valid_i |-> entry_q[near_b_i.id[WriteTagW-1:0]].state == WrIssued,
+              clk_i, rst_ni)
+  `MTC_ASSERT(WriteLookupAnswer, meta_rsp_i.valid |-> meta_rsp_i.op == MetaLookupWrite, clk_i,
+              rst_ni)
+  `MTC_ASSERT(ReleaseBusy, release_valid |-> entry_q[release_tag].state != WrFree, clk_i, rst_ni)
+  `MTC_ASSERT(AllocFree, alloc |-> !lookup_busy[alloc_tag], clk_i, rst_ni)
+  `MTC_ASSERT(OneFreePerSlotRun, !(drop_valid && near_release && drop_tag == near_release_tag),
+              clk_i, rst_ni)
+  `MTC_ASSERT_STABLE(NearAwStable, near_aw_valid_o, near_aw_ready_i, near_aw_o, clk_i, rst_ni)
+  `MTC_ASSERT_STABLE(BStable, b_valid_o, b_ready_i, b_o, clk_i, rst_ni)
+endmodule
