@@ -1,0 +1,177 @@
+// Fill checker: SECDED correction in one cycle, the range rules on the
+// corrected entry in the next
+module mtc_meta_check
+  import mtc_pkg::*;
+  import mtc_meta_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  mtc_cfg_t              cfg_i,
+
+  input  logic                  valid_i,
+  input  logic [MshrW-1:0]      index_i,
+  input  meta_entry_t           entry_i,
+  input  logic                  slverr_i,
+
+  output logic                  valid_o,
+  output logic [MshrW-1:0]      index_o,
+  output meta_fields_t          fields_o,
+  output logic                  dirty_o,
+  output err_code_e             code_o,
+  output logic [SyndromeW-1:0]  syndrome_o
+);
+  `include "mtc_assert.svh"
+
+  localparam int unsigned RegionW = SectorCountW + 3;
+  localparam int unsigned OffsetW = SectorW + 1;
+
+  // Class region ends, from static configuration
+  logic [NumClasses-1:0][RegionW-1:0] region_end_q;
+  logic [NumClasses-1:0][SectorW-1:0] region_base;
+
+  always_comb begin
+    region_base[0] = '0;
+    for (int size_class = 1; size_class < NumClasses; size_class++) begin
+      region_base[size_class] = cfg_i.class_sector_base[size_class];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_end_q <= '0;
+    end else begin
+      region_end_q[0] <= '0;
+      for (int size_class = 1; size_class < NumClasses; size_class++) begin
+        region_end_q[size_class] <= RegionW'(cfg_i.class_sector_base[size_class])
+            + RegionW'(cfg_i.class_slot_count[size_class]) * RegionW'(size_class);
+      end
+    end
+  end
+
+  // Correction
+  meta_fields_t corrected;
+  logic         single;
+  logic         double;
+  logic [7:0]   syndrome;
+
+  mtc_secded_dec u_dec (
+    .entry_i        (entry_i),
+    .fields_o       (corrected),
+    .corrected_o    (single),
+    .uncorrectable_o(double),
+    .syndrome_o     (syndrome)
+  );
+
+  logic         valid_q;
+  logic [MshrW-1:0] index_q;
+  meta_fields_t fields_q;
+  logic         single_q;
+  logic         double_q;
+  logic         slverr_q;
+  logic [7:0]   syndrome_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      index_q    <= index_i;
+      fields_q   <= corrected;
+      single_q   <= single;
+      double_q   <= double;
+      slverr_q   <= slverr_i;
+      syndrome_q <= syndrome;
+    end
+  end
+
+  // A slot of class c starts a whole number of c sectors into the region. The
+  // remainder is found from digit sums (4, 8 and 16 are each 1 more than a
+  // multiple of 3, 7 and 5), so no divider is needed.
+  function automatic int unsigned digit_sum(input int unsigned value, input int unsigned digit_bits);
+    int unsigned sum;
+    sum = 0;
+    for (int unsigned shift = 0; shift < 32; shift += digit_bits) begin
+      sum += (value >> shift) & ((1 << digit_bits) - 1);
+    end
+    return sum;
+  endfunction
+
+  function automatic logic slot_aligned(input logic [OffsetW-1:0] distance,
+                                        input logic [ClassW-1:0]  size_class);
+    int unsigned value;
+    int unsigned by3;
+    int unsigned by5;
+    int unsigned by7;
+    value = 32'(distance);
+    by3 = digit_sum(digit_sum(digit_sum(value, 2), 2), 2);
+    by5 = digit_sum(digit_sum(digit_sum(value, 4), 4), 4);
+    by7 = digit_sum(digit_sum(digit_sum(value, 3), 3), 3);
+    case (size_class)
+      3'd2: return !distance[0];
+      3'd3: return (by3 == 0) || (by3 == 3);
+      3'd4: return distance[1:0] == '0;
+      3'd5: return (by5 == 0) || (by5 == 5) || (by5 == 10) || (by5 == 15);
+      3'd6: return !distance[0] && ((by3 == 0) || (by3 == 3));
+      3'd7: return (by7 == 0) || (by7 == 7);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Range rules
+  logic               out_of_range;
+  logic [RegionW-1:0] run_end;
+  logic [OffsetW-1:0] offset;
+
+  assign run_end = RegionW'(fields_q.sector) + RegionW'(fields_q.size_class);
+  assign offset  = {1'b0, fields_q.sector} - {1'b0, region_base[fields_q.size_class]};
+
+  always_comb begin
+    out_of_range = (fields_q.reserved != '0);
+    if (fields_q.state == PageNear) begin
+      out_of_range |= (FrameCountW'(fields_q.frame) >= cfg_i.frame_count);
+    end
+    if (fields_q.state == PageFar) begin
+      if (fields_q.size_class == '0 || fields_q.length == '0) begin
+        out_of_range = 1'b1;
+      end else begin
+        out_of_range |= ({fields_q.length, 3'b0} > {fields_q.size_class, 12'b0});
+        out_of_range |= offset[OffsetW-1];
+        out_of_range |= (run_end > region_end_q[fields_q.size_class]);
+        out_of_range |= !slot_aligned(offset, fields_q.size_class);
+      end
+    end
+  end
+
+  // Outcome
+  always_comb begin
+    valid_o    = valid_q;
+    index_o    = index_q;
+    fields_o   = fields_q;
+    dirty_o    = 1'b0;
+    code_o     = ErrNone;
+    syndrome_o = {{(SyndromeW - 8){1'b0}}, syndrome_q};
+    if (slverr_q) begin
+      fields_o = quarantined_fields();
+      dirty_o  = 1'b1;
+      code_o   = ErrMetaFillSlverr;
+    end else if (double_q) begin
+      fields_o = quarantined_fields();
+      dirty_o  = 1'b1;
+      code_o   = ErrMetaUncorrected;
+    end else if (out_of_range) begin
+      fields_o = quarantined_fields();
+      dirty_o  = 1'b1;
+      code_o   = ErrMetaRange;
+    end else if (single_q) begin
+      dirty_o = 1'b1;
+      code_o  = ErrMetaCorrected;
+    end
+  end
+
+  `MTC_ASSERT(KnownWhenValid, !valid_i || !$isunknown(entry_i), clk_i, rst_ni)
+endmodule

@@ -1,0 +1,132 @@
+// Page lock table, one entry per job slot
+module mtc_meta_lock
+  import mtc_pkg::*;
+  import mtc_meta_pkg::*;
+(
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic                 clear_i,
+
+  // stage 0 set of a commit or unlock
+  input  logic [JobW-1:0]      s0_job_i,
+  output logic [SetW-1:0]      s0_job_set_o,
+
+  // page and set of the stage 1 operation
+  input  logic [PageW-1:0]     page_i,
+  output logic                 hit_o,
+  output logic [JobW-1:0]      hit_job_o,
+  output job_kind_e            hit_kind_o,
+  output logic [CacheWays-1:0] pinned_o,
+
+  // lock named by a commit or unlock
+  input  logic [JobW-1:0]      job_i,
+  output logic                 job_valid_o,
+  output logic [PageW-1:0]     job_page_o,
+  output logic [WayW-1:0]      job_way_o,
+  output logic                 job_abort_o,
+
+  // free entries
+  input  logic [Jobs-1:0]      job_slot_free_i,
+  output logic                 free_valid_o,
+  output logic [JobW-1:0]      free_job_o,
+  output logic                 background_full_o,
+
+  // updates from stage 1
+  input  logic                 take_i,
+  input  logic [JobW-1:0]      take_job_i,
+  input  logic [PageW-1:0]     take_page_i,
+  input  logic [WayW-1:0]      take_way_i,
+  input  job_kind_e            take_kind_i,
+  input  logic                 abort_i,
+  input  logic                 release_i,
+  input  logic [JobW-1:0]      release_job_i,
+
+  output logic [Jobs-1:0]      valid_o,
+  output logic [Jobs-1:0][PageW-1:0] page_o,
+  output logic [Jobs-1:0][WayW-1:0]  way_o
+);
+  `include "mtc_assert.svh"
+
+  logic [Jobs-1:0]            valid_q;
+  logic [Jobs-1:0][PageW-1:0] page_q;
+  logic [Jobs-1:0][WayW-1:0]  way_q;
+  job_kind_e [Jobs-1:0]       kind_q;
+  logic [Jobs-1:0]            abort_q;
+
+  // Lookups
+  logic [Jobs-1:0] page_match;
+  logic [$clog2(Jobs+1)-1:0] background_count;
+
+  always_comb begin
+    hit_o            = 1'b0;
+    hit_job_o        = '0;
+    pinned_o         = '0;
+    free_valid_o     = 1'b0;
+    free_job_o       = '0;
+    background_count = '0;
+    for (int job = Jobs - 1; job >= 0; job--) begin
+      page_match[job] = valid_q[job] && (page_q[job] == page_i);
+      if (page_match[job]) begin
+        hit_o     = 1'b1;
+        hit_job_o = JobW'(job);
+      end
+      if (valid_q[job] && (page_q[job][SetW-1:0] == page_i[SetW-1:0])) begin
+        pinned_o[way_q[job]] = 1'b1;
+      end
+      if (!valid_q[job] && job_slot_free_i[job]) begin
+        free_valid_o = 1'b1;
+        free_job_o   = JobW'(job);
+      end
+      if (valid_q[job] && (kind_q[job] == JobDemote || kind_q[job] == JobPromoteBg)) begin
+        background_count = background_count + 1'b1;
+      end
+    end
+  end
+
+  assign hit_kind_o        = kind_q[hit_job_o];
+  assign background_full_o = (32'(background_count) >= MaxBackgroundJobs);
+  assign s0_job_set_o      = page_q[s0_job_i][SetW-1:0];
+  assign job_valid_o       = valid_q[job_i];
+  assign job_page_o        = page_q[job_i];
+  assign job_way_o         = way_q[job_i];
+  assign job_abort_o       = abort_q[job_i];
+  assign valid_o           = valid_q;
+  assign page_o            = page_q;
+  assign way_o             = way_q;
+
+  // Updates
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      page_q  <= '0;
+      way_q   <= '0;
+      kind_q  <= '{default: JobPromoteRead};
+      abort_q <= '0;
+    end else if (clear_i) begin
+      valid_q <= '0;
+    end else begin
+      if (take_i) begin
+        valid_q[take_job_i] <= 1'b1;
+        page_q[take_job_i]  <= take_page_i;
+        way_q[take_job_i]   <= take_way_i;
+        kind_q[take_job_i]  <= take_kind_i;
+        abort_q[take_job_i] <= 1'b0;
+      end
+      if (abort_i) abort_q[hit_job_o] <= 1'b1;
+      if (release_i) valid_q[release_job_i] <= 1'b0;
+    end
+  end
+
+  // Invariants
+  for (genvar first = 0; first < Jobs; first++) begin : g_unique
+    for (genvar second = first + 1; second < Jobs; second++) begin : g_pair
+      `MTC_ASSERT(PageLockedOnce,
+                  !(valid_q[first] && valid_q[second] && (page_q[first] == page_q[second])),
+                  clk_i, rst_ni)
+    end
+  end
+
+  `MTC_ASSERT(TakeFreeEntry, !(take_i && valid_q[take_job_i]), clk_i, rst_ni)
+  `MTC_ASSERT(TakeFreeSlot, !(take_i && !job_slot_free_i[take_job_i]), clk_i, rst_ni)
+  `MTC_ASSERT(AbortNeedsLock, !(abort_i && !hit_o), clk_i, rst_ni)
+endmodule

@@ -1,0 +1,818 @@
+// Lookup pipeline of the metadata cache. Stage 0 picks one operation a cycle
+// (a fill, a flush walk or a request from one of the three ports, round robin)
+// and reads the set. Stage 1 compares tags, applies the lock rules and
+// decides everything in the same cycle, so a hit answers two cycles after its
+// handshake. Nothing waits in the pipeline: an operation that cannot finish
+// answers retry with its reason and the requester waits for the wake-up.
+module mtc_meta_pipe
+  import mtc_pkg::*;
+  import mtc_meta_pkg::*;
+(
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  mtc_cfg_t             cfg_i,
+
+  // requesters
+  input  meta_req_t            host_req_i,
+  output logic                 host_req_ready_o,
+  output meta_rsp_t            host_rsp_o,
+  input  meta_req_t            mig_req_i,
+  output logic                 mig_req_ready_o,
+  output meta_rsp_t            mig_rsp_o,
+  input  meta_req_t            ctrl_req_i,
+  output logic                 ctrl_req_ready_o,
+  output meta_rsp_t            ctrl_rsp_o,
+  output meta_wake_t           wake_o,
+
+  output job_start_t           job_start_o,
+  input  logic [Jobs-1:0]      job_slot_free_i,
+  input  logic                 frame_avail_i,
+  input  logic                 frame_freed_i,
+  output alloc_free_t          free_o,
+  input  logic                 free_ready_i,
+
+  // MSHR file
+  output logic [PageW-1:0]     s1_page_o,
+  input  logic                 mshr_match_i,
+  input  logic [MshrW:0]       mshr_set_count_i,
+  input  logic                 mshr_free_valid_i,
+  output logic                 mshr_alloc_o,
+  output logic [NearAddrW-1:0] mshr_alloc_addr_o,
+  output requester_t           mshr_alloc_requester_o,
+  output logic                 mshr_alloc_copy_o,
+  output meta_fields_t         mshr_alloc_fields_o,
+  input  logic                 mshr_ready_i,
+  input  logic [MshrW-1:0]     mshr_ready_index_i,
+  input  logic [PageW-1:0]     mshr_ready_page_i,
+  output logic                 mshr_inject_o,
+  output logic [MshrW-1:0]     mshr_fill_index_o,
+  input  meta_fields_t         mshr_fill_fields_i,
+  input  logic                 mshr_fill_dirty_i,
+  input  requester_t           mshr_fill_requester_i,
+  output logic                 mshr_fill_done_o,
+  output logic                 mshr_fill_park_o,
+  output logic                 mshr_unpark_o,
+
+  // victim buffer
+  input  logic                 victim_match_i,
+  input  meta_fields_t         victim_match_fields_i,
+  input  logic                 victim_full_i,
+  output logic                 victim_push_o,
+  output logic [PageW-1:0]     victim_push_page_o,
+  output meta_fields_t         victim_push_fields_o,
+  input  logic                 victim_slot_free_i,
+  input  logic                 victim_done_valid_i,
+  input  logic [SetW-1:0]      victim_done_set_i,
+
+  // flush and init
+  input  logic                 walk_valid_i,
+  input  logic [SetW-1:0]      walk_set_i,
+  input  logic [WayW-1:0]      walk_way_i,
+  output logic                 walk_accept_o,
+  output logic                 start_flush_o,
+  output logic                 start_init_o,
+  output logic [MetaTagW-1:0]  start_tag_o,
+  input  logic                 walker_busy_i,
+  input  logic                 block_all_i,
+  input  logic                 clear_i,
+  input  logic                 failed_block_i,
+  input  logic [SetW-1:0]      scan_set_i,
+  output logic [CacheWays-1:0] scan_dirty_o,
+  output logic                 empty_o,
+  output logic [BlockW-1:0]    s1_block_o
+);
+  `include "mtc_assert.svh"
+
+  localparam int unsigned Ports = 3;
+
+  // ---------------------------------------------------------------------------
+  // Stage 0
+  // ---------------------------------------------------------------------------
+  logic                 store_busy;
+  pipe_op_t             s1_q;
+  logic [Ports-1:0]     port_valid;
+  meta_req_t [Ports-1:0] port_req;
+  logic [1:0]           rr_q;
+  logic [1:0]           grant;
+  logic                 grant_valid;
+  logic                 s0_free;
+  logic                 ext_open;
+  logic                 ctrl_open;
+  logic                 inject_fill;
+  logic                 inject_walk;
+  logic                 ext_fire;
+  logic                 release_room;
+  logic [SetW-1:0]      s0_job_set;
+  pipe_op_t             s0_op;
+
+  function automatic logic [1:0] next_port(input logic [1:0] port);
+    return (port == 2'd2) ? 2'd0 : port + 1'b1;
+  endfunction
+
+  assign s0_free     = !store_busy;
+  assign inject_fill = s0_free && mshr_ready_i;
+  assign inject_walk = s0_free && !mshr_ready_i && walk_valid_i;
+  assign ext_open    = s0_free && !mshr_ready_i && !walk_valid_i && !block_all_i
+      && !(s1_q.valid && s1_q.port == PortCtrl && s1_q.req.op == MetaInit);
+
+  // A release can push two frees, so the control port waits for room
+  assign ctrl_open = !walker_busy_i && release_room
+      && !(s1_q.valid && s1_q.port == PortCtrl
+           && (s1_q.req.op == MetaFlush || s1_q.req.op == MetaInit || s1_q.req.op == MetaRelease));
+
+  assign port_req[PortHost]   = host_req_i;
+  assign port_req[PortMig]    = mig_req_i;
+  assign port_req[PortCtrl]   = ctrl_req_i;
+  assign port_valid[PortHost] = host_req_i.valid;
+  assign port_valid[PortMig]  = mig_req_i.valid;
+  assign port_valid[PortCtrl] = ctrl_req_i.valid && ctrl_open;
+
+  always_comb begin
+    logic [1:0] port;
+    grant       = rr_q;
+    grant_valid = 1'b0;
+    port        = rr_q;
+    for (int step = 0; step < Ports; step++) begin
+      if (!grant_valid && port_valid[port]) begin
+        grant       = port;
+        grant_valid = 1'b1;
+      end
+      port = next_port(port);
+    end
+  end
+
+  assign ext_fire         = ext_open && grant_valid;
+  assign host_req_ready_o = ext_open && grant_valid && (grant == PortHost);
+  assign mig_req_ready_o  = ext_open && grant_valid && (grant == PortMig);
+  assign ctrl_req_ready_o = ext_open && grant_valid && (grant == PortCtrl);
+  assign mshr_inject_o    = inject_fill;
+  assign walk_accept_o    = inject_walk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= '0;
+    end else if (ext_fire) begin
+      rr_q <= next_port(grant);
+    end
+  end
+
+  always_comb begin
+    s0_op       = '0;
+    s0_op.valid = inject_fill || inject_walk || ext_fire;
+    if (inject_fill) begin
+      s0_op.kind     = PipeFill;
+      s0_op.req.page = mshr_ready_page_i;
+      s0_op.mshr     = mshr_ready_index_i;
+      s0_op.set      = mshr_ready_page_i[SetW-1:0];
+    end else if (inject_walk) begin
+      s0_op.kind = PipeWalk;
+      s0_op.set  = walk_set_i;
+      s0_op.way  = walk_way_i;
+    end else begin
+      s0_op.kind = PipeRequest;
+      s0_op.port = meta_port_e'(grant);
+      s0_op.req  = port_req[grant];
+      s0_op.set  = port_req[grant].page[SetW-1:0];
+      if (port_req[grant].op == MetaCommit || port_req[grant].op == MetaUnlock) begin
+        s0_op.set = s0_job_set;
+      end
+    end
+    s0_op.entry_addr = entry_addr(cfg_i.table_base, s0_op.req.page);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_q <= '0;
+    end else begin
+      s1_q <= s0_op;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Storage and locks
+  // ---------------------------------------------------------------------------
+  way_row_t [CacheWays-1:0]   row;
+  way_flags_t [CacheWays-1:0] flags;
+  logic [PlruW-1:0]           plru;
+  logic                       flags_write;
+  way_flags_t [CacheWays-1:0] flags_next;
+  logic [PlruW-1:0]           plru_next;
+  logic                       ram_write;
+  logic [SetW-1:0]            ram_set;
+  logic [WayW-1:0]            ram_way;
+  way_row_t                   ram_row;
+
+  mtc_meta_store u_store (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .read_i       (s0_op.valid),
+    .read_set_i   (s0_op.set),
+    .row_o        (row),
+    .set_i        (s1_q.set),
+    .flags_o      (flags),
+    .plru_o       (plru),
+    .flags_write_i(flags_write),
+    .flags_i      (flags_next),
+    .plru_i       (plru_next),
+    .write_i      (ram_write),
+    .write_set_i  (ram_set),
+    .write_way_i  (ram_way),
+    .write_row_i  (ram_row),
+    .busy_o       (store_busy),
+    .clear_i      (clear_i),
+    .scan_set_i   (scan_set_i),
+    .scan_dirty_o (scan_dirty_o)
+  );
+
+  logic                 lock_hit;
+  job_kind_e            lock_hit_kind;
+  logic [CacheWays-1:0] pinned;
+  logic                 lock_job_valid;
+  logic [PageW-1:0]     lock_job_page;
+  logic [WayW-1:0]      lock_job_way;
+  logic                 lock_job_abort;
+  logic                 lock_free_valid;
+  logic [JobW-1:0]      lock_free_job;
+  logic                 background_full;
+  logic                 lock_take;
+  logic [PageW-1:0]     lock_take_page;
+  logic [WayW-1:0]      lock_take_way;
+  job_kind_e            lock_take_kind;
+  logic                 lock_abort;
+  logic                 lock_release;
+  logic [Jobs-1:0]            lock_valid;
+  logic [Jobs-1:0][PageW-1:0] lock_page;
+  logic [Jobs-1:0][WayW-1:0]  lock_way;
+
+  mtc_meta_lock u_lock (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .clear_i          (clear_i),
+    .s0_job_i         (port_req[grant].commit.job),
+    .s0_job_set_o     (s0_job_set),
+    .page_i           (s1_q.req.page),
+    .hit_o            (lock_hit),
+    .hit_job_o        (),
+    .hit_kind_o       (lock_hit_kind),
+    .pinned_o         (pinned),
+    .job_i            (s1_q.req.commit.job),
+    .job_valid_o      (lock_job_valid),
+    .job_page_o       (lock_job_page),
+    .job_way_o        (lock_job_way),
+    .job_abort_o      (lock_job_abort),
+    .job_slot_free_i  (job_slot_free_i),
+    .free_valid_o     (lock_free_valid),
+    .free_job_o       (lock_free_job),
+    .background_full_o(background_full),
+    .take_i           (lock_take),
+    .take_job_i       (lock_free_job),
+    .take_page_i      (lock_take_page),
+    .take_way_i       (lock_take_way),
+    .take_kind_i      (lock_take_kind),
+    .abort_i          (lock_abort),
+    .release_i        (lock_release),
+    .release_job_i    (s1_q.req.commit.job),
+    .valid_o          (lock_valid),
+    .page_o           (lock_page),
+    .way_o            (lock_way)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 1
+  // ---------------------------------------------------------------------------
+  logic [PageW-1:0]     page;
+  logic [CacheWays-1:0] way_hit;
+  logic                 hit;
+  logic [WayW-1:0]      hit_way;
+  meta_fields_t         current;
+  logic [CacheWays-1:0] valid_ways;
+  logic                 victim_ok;
+  logic [WayW-1:0]      victim_way;
+  logic                 victim_dirty;
+  logic [PageW-1:0]     victim_page;
+  meta_fields_t         victim_fields;
+  logic [2:0]           unpinned_count;
+  logic [MshrW:0]       set_limit;
+
+  assign page      = s1_q.req.page;
+  assign s1_page_o = page;
+
+  always_comb begin
+    way_hit        = '0;
+    hit            = 1'b0;
+    hit_way        = '0;
+    unpinned_count = '0;
+    for (int way = CacheWays - 1; way >= 0; way--) begin
+      valid_ways[way] = flags[way].valid;
+      way_hit[way]    = flags[way].valid && (row[way].tag == page[PageW-1:SetW]);
+      if (way_hit[way]) begin
+        hit     = 1'b1;
+        hit_way = WayW'(way);
+      end
+      if (!pinned[way]) unpinned_count = unpinned_count + 1'b1;
+    end
+    current                = row[hit_way].fields;
+    current.referenced     = flags[hit_way].referenced;
+    current.incompressible = flags[hit_way].incompressible;
+
+    // An entry whose table block can no longer be written reads as
+    // QUARANTINED even while it is still cached
+    if (failed_block_i) current = quarantined_fields();
+    set_limit = (32'(unpinned_count) < SetMshrLimit) ? (MshrW + 1)'(unpinned_count)
+        : (MshrW + 1)'(SetMshrLimit);
+  end
+
+  // Replacement: an empty way, else the pseudo-LRU way, else any unpinned way.
+  // Locked ways are always valid, so an empty way is never pinned.
+  always_comb begin
+    victim_ok  = 1'b0;
+    victim_way = '0;
+    if (valid_ways != '1) begin
+      victim_ok = 1'b1;
+      for (int way = CacheWays - 1; way >= 0; way--) begin
+        if (!valid_ways[way]) victim_way = WayW'(way);
+      end
+    end else if (!pinned[plru_victim(plru)]) begin
+      victim_ok  = 1'b1;
+      victim_way = plru_victim(plru);
+    end else begin
+      for (int way = CacheWays - 1; way >= 0; way--) begin
+        if (!pinned[way]) begin
+          victim_ok  = 1'b1;
+          victim_way = WayW'(way);
+        end
+      end
+    end
+    victim_dirty                 = flags[victim_way].valid && flags[victim_way].dirty;
+    victim_page                  = {row[victim_way].tag, s1_q.set};
+    victim_fields                = row[victim_way].fields;
+    victim_fields.referenced     = flags[victim_way].referenced;
+    victim_fields.incompressible = flags[victim_way].incompressible;
+  end
+
+  // Decision
+  meta_rsp_t   rsp_d;
+  meta_port_e  rsp_port_d;
+  job_start_t  job_start_d;
+  meta_wake_t  wake_d;
+  logic        release_push;
+  logic        release_frame;
+  logic        release_far;
+
+  always_comb begin
+    meta_fields_t updated;
+    logic         wants_job;
+    job_kind_e    job_kind;
+    requester_t   requester;
+
+    rsp_d          = '0;
+    rsp_d.valid    = s1_q.valid && (s1_q.kind == PipeRequest)
+        && (s1_q.req.op != MetaFlush) && (s1_q.req.op != MetaInit);
+    rsp_d.tag      = s1_q.req.tag;
+    rsp_d.op       = s1_q.req.op;
+    rsp_port_d     = s1_q.port;
+    job_start_d    = '0;
+    wake_d         = '0;
+    flags_write    = 1'b0;
+    flags_next     = flags;
+    plru_next      = plru;
+    ram_write      = 1'b0;
+    ram_set        = s1_q.set;
+    ram_way        = hit_way;
+    ram_row        = '{tag: page[PageW-1:SetW], fields: current};
+    lock_take      = 1'b0;
+    lock_take_page = page;
+    lock_take_way  = hit_way;
+    lock_take_kind = JobPromoteRead;
+    lock_abort     = 1'b0;
+    lock_release   = 1'b0;
+    mshr_alloc_o   = 1'b0;
+    mshr_alloc_copy_o   = victim_match_i;
+    mshr_alloc_fields_o = victim_match_fields_i;
+    mshr_alloc_requester_o = '{
+      valid: 1'b1,
+      port: s1_q.port,
+      op: s1_q.req.op,
+      tag: s1_q.req.tag,
+      first_line: s1_q.req.first_line,
+      last_line: s1_q.req.last_line
+    };
+    mshr_fill_done_o     = 1'b0;
+    mshr_fill_park_o     = 1'b0;
+    victim_push_o        = 1'b0;
+    victim_push_page_o   = victim_page;
+    victim_push_fields_o = victim_fields;
+    release_push   = 1'b0;
+    release_frame  = 1'b0;
+    release_far    = 1'b0;
+    start_flush_o  = 1'b0;
+    start_init_o   = 1'b0;
+    updated        = current;
+    wants_job      = 1'b0;
+    job_kind       = JobPromoteRead;
+    requester      = mshr_fill_requester_i;
+
+    job_start_d.job       = lock_free_job;
+    job_start_d.page      = page;
+    job_start_d.fwd_tag   = s1_q.req.tag[ReadTagW-1:0];
+    job_start_d.fwd_first = s1_q.req.first_line;
+    job_start_d.fwd_last  = s1_q.req.last_line;
+    job_start_d.fields    = current;
+
+    if (s1_q.valid) begin
+      case (s1_q.kind)
+        // -------------------------------------------------------------------
+        PipeFill: begin
+          if (hit) begin
+            mshr_fill_done_o = 1'b1;
+            wake_d.mshr_free = 1'b1;
+          end else if (!victim_ok || (victim_dirty && victim_full_i)) begin
+            mshr_fill_park_o = 1'b1;
+          end else begin
+            updated   = failed_block_i ? quarantined_fields() : mshr_fill_fields_i;
+            ram_write = 1'b1;
+            ram_way   = victim_way;
+            ram_row   = '{tag: page[PageW-1:SetW], fields: updated};
+            flags_write = 1'b1;
+            flags_next[victim_way] = '{
+              valid: 1'b1,
+              dirty: mshr_fill_dirty_i,
+              referenced: updated.referenced,
+              incompressible: updated.incompressible
+            };
+            plru_next = plru_touch(plru, victim_way);
+            victim_push_o    = victim_dirty;
+            mshr_fill_done_o = 1'b1;
+
+            wake_d.fill_valid = 1'b1;
+            wake_d.fill_page  = page;
+            wake_d.mshr_free  = 1'b1;
+            wake_d.set_valid  = 1'b1;
+            wake_d.set        = s1_q.set;
+
+            // The fill starts the demand job of the request that missed
+            if (requester.valid && requester.port == PortHost) begin
+              if (requester.op == MetaLookupRead && updated.state == PageFar) begin
+                wants_job = 1'b1;
+                job_kind  = JobPromoteRead;
+              end
+              if (requester.op == MetaLookupWrite && frame_avail_i) begin
+                wants_job = (updated.state == PageFar) || (updated.state == PageZero);
+                job_kind  = (updated.state == PageFar) ? JobPromoteWrite : JobZeroFill;
+              end
+            end
+            if (wants_job && lock_free_valid) begin
+              lock_take      = 1'b1;
+              lock_take_way  = victim_way;
+              lock_take_kind = job_kind;
+              job_start_d.valid     = 1'b1;
+              job_start_d.kind      = job_kind;
+              job_start_d.fields    = updated;
+              job_start_d.fwd_tag   = requester.tag[ReadTagW-1:0];
+              job_start_d.fwd_first = requester.first_line;
+              job_start_d.fwd_last  = requester.last_line;
+              wake_d.fill_job_valid = 1'b1;
+              wake_d.fill_job       = lock_free_job;
+              wake_d.fill_tag       = requester.tag;
+            end
+          end
+        end
+
+        // -------------------------------------------------------------------
+        PipeWalk: begin
+          if (flags[s1_q.way].valid && flags[s1_q.way].dirty && !victim_full_i) begin
+            victim_push_o                 = 1'b1;
+            victim_push_page_o            = {row[s1_q.way].tag, s1_q.set};
+            victim_push_fields_o          = row[s1_q.way].fields;
+            victim_push_fields_o.referenced     = flags[s1_q.way].referenced;
+            victim_push_fields_o.incompressible = flags[s1_q.way].incompressible;
+            flags_write                   = 1'b1;
+            flags_next[s1_q.way].dirty    = 1'b0;
+          end
+        end
+
+        // -------------------------------------------------------------------
+        default: begin
+          rsp_d.status = MetaStatOk;
+          rsp_d.fields = current;
+
+          case (s1_q.req.op)
+            MetaCommit: begin
+              rsp_d.fields = s1_q.req.commit.fields;
+              if (!lock_job_valid) begin
+                rsp_d.status = MetaStatFailed;
+              end else if (s1_q.req.commit.commit_if_clean && lock_job_abort) begin
+                rsp_d.status = MetaStatAborted;
+              end else begin
+                ram_write   = 1'b1;
+                ram_way     = lock_job_way;
+                ram_row     = '{tag: lock_job_page[PageW-1:SetW], fields: s1_q.req.commit.fields};
+                flags_write = 1'b1;
+                flags_next[lock_job_way] = '{
+                  valid: 1'b1,
+                  dirty: 1'b1,
+                  referenced: s1_q.req.commit.fields.referenced,
+                  incompressible: s1_q.req.commit.fields.incompressible
+                };
+              end
+            end
+
+            MetaUnlock: begin
+              rsp_d.fields = '0;
+              if (!lock_job_valid) begin
+                rsp_d.status = MetaStatFailed;
+              end else begin
+                lock_release        = 1'b1;
+                wake_d.unlock_valid = 1'b1;
+                wake_d.unlock_page  = lock_job_page;
+              end
+            end
+
+            MetaFlush: start_flush_o = 1'b1;
+
+            MetaInit: start_init_o = 1'b1;
+
+            default: begin
+              if (!hit) begin
+                // Miss: join a fill, or take an MSHR for one
+                rsp_d.fields = '0;
+                rsp_d.status = MetaStatRetry;
+                rsp_d.reason = RetryMiss;
+                if (mshr_match_i) begin
+                  rsp_d.reason = RetryMiss;
+                end else if (pinned == '1) begin
+                  rsp_d.reason = RetrySetPinned;
+                end else if (mshr_set_count_i >= set_limit) begin
+                  rsp_d.reason = RetrySetBusy;
+                end else if (!mshr_free_valid_i) begin
+                  rsp_d.reason = RetryMshrFull;
+                end else begin
+                  mshr_alloc_o = 1'b1;
+                end
+              end else begin
+                flags_write = 1'b1;
+                plru_next   = plru_touch(plru, hit_way);
+                case (s1_q.req.op)
+                  MetaLookupRead, MetaLookupWrite: begin
+                    if (lock_hit && lock_hit_kind != JobDemote) begin
+                      rsp_d.status = MetaStatRetry;
+                      rsp_d.reason = RetryLocked;
+                    end else if (current.state == PageNear) begin
+                      updated.referenced = 1'b1;
+                      if (s1_q.req.op == MetaLookupWrite) begin
+                        updated.incompressible = 1'b0;
+                        lock_abort = lock_hit;
+                        if (current.incompressible) flags_next[hit_way].dirty = 1'b1;
+                      end
+                      flags_next[hit_way].referenced     = 1'b1;
+                      flags_next[hit_way].incompressible = updated.incompressible;
+                      if (!current.referenced) flags_next[hit_way].dirty = 1'b1;
+                      rsp_d.fields = updated;
+                    end else if (s1_q.req.op == MetaLookupRead && current.state != PageFar) begin
+                      rsp_d.status = MetaStatOk;
+                    end else if (s1_q.req.op == MetaLookupWrite
+                                 && current.state == PageQuarantined) begin
+                      rsp_d.status = MetaStatOk;
+                    end else begin
+                      // FAR read, or ZERO or FAR write: this lookup creates the job
+                      rsp_d.status = MetaStatRetry;
+                      job_kind = (s1_q.req.op == MetaLookupRead) ? JobPromoteRead
+                          : (current.state == PageFar) ? JobPromoteWrite : JobZeroFill;
+                      if (lock_hit) begin
+                        rsp_d.reason = RetryLocked;
+                      end else if (s1_q.req.op == MetaLookupWrite && !frame_avail_i) begin
+                        rsp_d.reason = RetryNoFrame;
+                      end else if (!lock_free_valid) begin
+                        rsp_d.reason = RetryNoLock;
+                      end else begin
+                        lock_take      = 1'b1;
+                        lock_take_kind = job_kind;
+                        job_start_d.valid = 1'b1;
+                        job_start_d.kind  = job_kind;
+                        rsp_d.job    = lock_free_job;
+                        rsp_d.status = (s1_q.req.op == MetaLookupRead) ? MetaStatJob
+                            : MetaStatRetry;
+                        rsp_d.reason = RetryLocked;
+                      end
+                    end
+                  end
+
+                  // The reference bit goes back to the table with the entry
+                  MetaSweepPeek: begin
+                    if (current.state == PageNear) begin
+                      flags_next[hit_way].referenced = 1'b0;
+                      if (current.referenced) flags_next[hit_way].dirty = 1'b1;
+                    end
+                  end
+
+                  MetaSetRef: begin
+                    flags_next[hit_way].referenced = 1'b1;
+                    if (!current.referenced) flags_next[hit_way].dirty = 1'b1;
+                    rsp_d.fields.referenced = 1'b1;
+                  end
+
+                  MetaLockSweep: begin
+                    if (current.state != s1_q.req.expect_state || lock_hit || !lock_free_valid
+                        || background_full) begin
+                      rsp_d.status = MetaStatFailed;
+                    end else begin
+                      lock_take         = 1'b1;
+                      lock_take_kind    = s1_q.req.job_kind;
+                      job_start_d.valid = 1'b1;
+                      job_start_d.kind  = s1_q.req.job_kind;
+                      rsp_d.job         = lock_free_job;
+                    end
+                  end
+
+                  MetaQuarantine: begin
+                    if (lock_hit) begin
+                      rsp_d.status = MetaStatRetry;
+                      rsp_d.reason = RetryLocked;
+                    end else begin
+                      // Keep the locations that are valid, flagged the way a
+                      // release reads them
+                      case (current.state)
+                        PageNear: begin
+                          updated.incompressible = 1'b1;
+                          updated.size_class     = '0;
+                        end
+                        PageFar: updated.incompressible = 1'b0;
+                        PageZero: begin
+                          updated.incompressible = 1'b0;
+                          updated.size_class     = '0;
+                        end
+                        default: ;
+                      endcase
+                      updated.state = PageQuarantined;
+                      ram_write   = 1'b1;
+                      ram_row     = '{tag: page[PageW-1:SetW], fields: updated};
+                      flags_next[hit_way].dirty          = 1'b1;
+                      flags_next[hit_way].incompressible = updated.incompressible;
+                      rsp_d.fields = updated;
+                    end
+                  end
+
+                  MetaRelease: begin
+                    if (lock_hit) begin
+                      rsp_d.status = MetaStatRetry;
+                      rsp_d.reason = RetryLocked;
+                    end else begin
+                      release_frame = (current.state == PageNear)
+                          || (current.state == PageQuarantined && current.incompressible);
+                      release_far = (current.state == PageFar)
+                          || (current.state == PageQuarantined && current.size_class != '0);
+                      release_push = release_frame || release_far;
+                      ram_write   = 1'b1;
+                      ram_row     = '{tag: page[PageW-1:SetW], fields: '0};
+                      flags_next[hit_way].dirty          = 1'b1;
+                      flags_next[hit_way].referenced     = 1'b0;
+                      flags_next[hit_way].incompressible = 1'b0;
+                      rsp_d.fields = '0;
+                    end
+                  end
+
+                  default: rsp_d.status = MetaStatFailed;
+                endcase
+              end
+            end
+          endcase
+        end
+      endcase
+    end
+  end
+
+  assign mshr_alloc_addr_o = s1_q.entry_addr;
+  assign mshr_fill_index_o = s1_q.mshr;
+  assign mshr_unpark_o     = lock_release || victim_slot_free_i;
+  assign start_tag_o       = s1_q.req.tag;
+  assign empty_o           = !s1_q.valid;
+  assign s1_block_o        = entry_block(s1_q.entry_addr);
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  meta_rsp_t  rsp_q;
+  meta_port_e rsp_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q       <= '0;
+      rsp_port_q  <= PortHost;
+      job_start_o <= '0;
+      wake_o      <= '0;
+    end else begin
+      rsp_q       <= rsp_d;
+      rsp_port_q  <= rsp_port_d;
+      job_start_o <= job_start_d;
+      wake_o      <= wake_d;
+      if (!wake_d.set_valid && victim_done_valid_i) begin
+        wake_o.set_valid <= 1'b1;
+        wake_o.set       <= victim_done_set_i;
+      end
+      wake_o.frame_free <= frame_freed_i;
+    end
+  end
+
+  always_comb begin
+    host_rsp_o       = rsp_q;
+    mig_rsp_o        = rsp_q;
+    ctrl_rsp_o       = rsp_q;
+    host_rsp_o.valid = rsp_q.valid && (rsp_port_q == PortHost);
+    mig_rsp_o.valid  = rsp_q.valid && (rsp_port_q == PortMig);
+    ctrl_rsp_o.valid = rsp_q.valid && (rsp_port_q == PortCtrl);
+  end
+
+  // Frees of released pages, a frame and then a far slot
+  typedef struct packed {
+    logic               frame_valid;
+    logic [FrameW-1:0]  frame;
+    logic               far_valid;
+    logic [ClassW-1:0]  size_class;
+    logic [SectorW-1:0] sector;
+  } release_t;
+
+  release_t   release_in;
+  release_t   release_head;
+  logic       release_full;
+  logic       release_empty;
+  logic [1:0] release_count;
+  logic       release_pop;
+  logic       frame_sent_q;
+
+  assign release_in = '{
+    frame_valid: release_frame,
+    frame: current.frame,
+    far_valid: release_far,
+    size_class: current.size_class,
+    sector: current.sector
+  };
+
+  mtc_fifo #(
+    .Width($bits(release_t)),
+    .Depth(2)
+  ) u_release (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(1'b0),
+    .push_i (release_push),
+    .data_i (release_in),
+    .full_o (release_full),
+    .pop_i  (release_pop),
+    .data_o (release_head),
+    .empty_o(release_empty),
+    .count_o(release_count)
+  );
+
+  assign release_room = (release_count == '0);
+
+  always_comb begin
+    free_o       = '0;
+    free_o.valid = !release_empty;
+    if (release_head.frame_valid && !frame_sent_q) begin
+      free_o.size_class = '0;
+      free_o.location   = SectorW'(release_head.frame);
+    end else begin
+      free_o.size_class = release_head.size_class;
+      free_o.location   = release_head.sector;
+    end
+  end
+
+  assign release_pop = free_o.valid && free_ready_i
+      && (!release_head.far_valid || frame_sent_q || !release_head.frame_valid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_sent_q <= 1'b0;
+    end else if (free_o.valid && free_ready_i) begin
+      frame_sent_q <= !release_pop;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Invariants
+  // ---------------------------------------------------------------------------
+  for (genvar first = 0; first < CacheWays; first++) begin : g_tags
+    for (genvar second = first + 1; second < CacheWays; second++) begin : g_pair
+      `MTC_ASSERT(TagUnique,
+                  !(s1_q.valid && flags[first].valid && flags[second].valid
+                    && row[first].tag == row[second].tag),
+                  clk_i, rst_ni)
+    end
+  end
+
+  for (genvar job = 0; job < Jobs; job++) begin : g_resident
+    `MTC_ASSERT(LockedResident,
+                !(s1_q.valid && lock_valid[job] && lock_page[job][SetW-1:0] == s1_q.set)
+                || (flags[lock_way[job]].valid
+                    && row[lock_way[job]].tag == lock_page[job][PageW-1:SetW]),
+                clk_i, rst_ni)
+  end
+
+  `MTC_ASSERT(FillNeverHits, !(s1_q.valid && s1_q.kind == PipeFill && hit), clk_i, rst_ni)
+  `MTC_ASSERT(OneRequestPerCycle,
+              $onehot0({host_req_ready_o, mig_req_ready_o, ctrl_req_ready_o, inject_fill,
+                        inject_walk}),
+              clk_i, rst_ni)
+  `MTC_ASSERT(ReleaseHasRoom, !(release_push && release_full), clk_i, rst_ni)
+  `MTC_ASSERT_STABLE(FreeStable, free_o.valid, free_ready_i, free_o, clk_i, rst_ni)
+endmodule
