@@ -1,0 +1,537 @@
+// Sequence executor. Each cycle it plans one 16-byte output beat from the
+// current sequence and, while each one ends inside the beat, up to two more.
+// It reads one 64-byte literal window and one match source per sequence, and in
+// the next cycle assembles the beat into a 128-byte flop history. Whole
+// 16-byte words go from the history into the page buffer (even and odd banks,
+// one pair per match read port), and bytes not yet written are forwarded from
+// the history. A short offset repeats its source with the offset as period.
+module mtc_decomp_exec
+  import mtc_pkg::*;
+  import mtc_decomp_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          start_i,
+    input  logic                          stop_i,
+    input  logic        [            2:0] seq_valid_i,
+    input  decomp_seq_t [            2:0] seq_i,
+    output logic        [            1:0] seq_pop_o,
+    output logic                          lit_read_o,
+    output logic        [StreamBeatW-1:0] lit_word_o,
+    input  logic        [ 2*FarDataW-1:0] lit_data_i,
+    output logic                          line_push_o,
+    output logic        [      LineW-1:0] line_index_o,
+    output logic        [  NearDataW-1:0] line_data_o,
+    input  logic                          line_room_i,
+    output logic        [ LineCountW-1:0] lines_o,
+    output logic                          done_o
+);
+  `include "mtc_assert.svh"
+
+  localparam int unsigned HistBytes = 128;
+  localparam int unsigned SlotW = $clog2(HistBytes);
+  localparam int unsigned WordBytes = BeatOut;
+  localparam int unsigned PageWords = PageBytes / WordBytes;
+  localparam int unsigned WordIdxW = $clog2(PageWords);
+  localparam int unsigned BankDepth = PageWords / 2;
+  localparam int unsigned BankAddrW = $clog2(BankDepth);
+  localparam int unsigned ByteIdxW = $clog2(BeatOut);
+  localparam int unsigned CountW = ByteIdxW + 1;
+  localparam int unsigned LitWindow = 2 * FarBeatBytes;
+  localparam int unsigned LitIdxW = $clog2(LitWindow);
+  localparam int unsigned Merges = 2;
+  localparam int unsigned Ports = Merges + 1;
+
+  localparam logic [PosW-1:0] PageEnd = PosW'(PageBytes);
+
+  // Index table for repeating a short match: entry [offset][j] is j mod offset
+  typedef logic [BeatOut-1:0][BeatOut-1:0][ByteIdxW-1:0] mod_table_t;
+
+  function automatic mod_table_t build_mod_table();
+    mod_table_t table_value;
+    for (int unsigned period = 0; period < BeatOut; period++) begin
+      for (int unsigned j = 0; j < BeatOut; j++) begin
+        table_value[period][j] = (period == 0) ? ByteIdxW'(j) : ByteIdxW'(j % period);
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam mod_table_t ModTable = build_mod_table();
+
+  // Byte sources of one output beat: the literal window or a match port
+  typedef enum logic [1:0] {
+    FromLit,
+    FromPortA,
+    FromPortB,
+    FromPortC
+  } byte_src_e;
+
+  typedef struct packed {
+    byte_src_e          src;
+    logic [LitIdxW-1:0] index;
+  } byte_sel_t;
+
+  // Current sequence
+  logic                       busy_q;
+  logic      [StreamLenW-1:0] lit_ptr_q;
+  logic      [      PosW-1:0] lit_left_q;
+  logic      [   OffsetW-1:0] offset_q;
+  logic      [      PosW-1:0] match_left_q;
+  logic      [      PosW-1:0] op_q;
+  logic      [LineCountW-1:0] lines_q;
+  logic      [      PosW-1:0] filled_q;
+  logic      [    WordIdxW:0] page_word_q;
+
+  // Beat plan
+  logic                       stall;
+  logic                       plan;
+  logic      [    CountW-1:0] lit_count;
+  logic      [    CountW-1:0] match_count;
+  logic      [    CountW-1:0] room;
+  logic      [    CountW-1:0] used;
+  logic      [      PosW-1:0] base;
+  logic                       finish;
+  byte_sel_t [   BeatOut-1:0] sel;
+
+  assign stall = (32'(op_q) + 32'(BeatOut)) > 32'({lines_q, 6'd0}) + 32'(2 * LineBytes);
+  assign plan  = busy_q && !stall;
+
+  always_comb begin
+    lit_count = (lit_left_q >= PosW'(BeatOut)) ? CountW'(BeatOut) : CountW'(lit_left_q);
+    room = CountW'(BeatOut) - lit_count;
+    match_count = (match_left_q >= PosW'(room)) ? room : CountW'(match_left_q);
+    used = lit_count + match_count;
+    base = op_q + PosW'(lit_count) - PosW'(offset_q);
+    finish = (lit_left_q == PosW'(lit_count)) && (match_left_q == PosW'(match_count));
+  end
+
+  // Sequences merged behind the current one. Their literals must lie in the
+  // same 64-byte literal window, and their match sources before the beat, so
+  // no byte of the beat depends on another sequence's output.
+  typedef struct packed {
+    logic                  finish;
+    logic [StreamLenW-1:0] rel;
+    logic [CountW-1:0]     lit_count;
+    logic [CountW-1:0]     match_count;
+    logic [CountW-1:0]     match_start;
+    logic [CountW-1:0]     stop;
+    logic [PosW-1:0]       base;
+  } merge_t;
+
+  function automatic merge_t merge_share(
+      input logic open, input logic [CountW-1:0] start, input logic valid, input decomp_seq_t seq,
+      input logic [StreamLenW-1:0] window_base, input logic [PosW-1:0] op);
+    merge_t              share;
+    logic                take;
+    logic   [ LitIdxW:0] window;
+    logic   [CountW-1:0] room_left;
+    logic   [CountW-1:0] reach;
+
+    take = open && valid && (start != CountW'(BeatOut));
+    share.rel = seq.lit_src - window_base;
+    window    = (share.rel >= StreamLenW'(LitWindow))
+              ? '0 : (LitIdxW+1)'(LitWindow) - (LitIdxW+1)'(share.rel);
+    room_left = CountW'(BeatOut) - start;
+    share.lit_count = room_left;
+    if (seq.lit_len < PosW'(share.lit_count)) share.lit_count = CountW'(seq.lit_len);
+    if (window < (LitIdxW + 1)'(share.lit_count)) share.lit_count = CountW'(window);
+    if (!take) share.lit_count = '0;
+    share.match_start = start + share.lit_count;
+    reach = (seq.offset > OffsetW'(share.match_start))
+          ? ((seq.offset >= OffsetW'(BeatOut)) ? CountW'(BeatOut)
+                                               : CountW'(seq.offset) - share.match_start)
+          : '0;
+    share.match_count = room_left - share.lit_count;
+    if (seq.match_len < PosW'(share.match_count)) share.match_count = CountW'(seq.match_len);
+    if (reach < share.match_count) share.match_count = reach;
+    if (PosW'(share.lit_count) != seq.lit_len || !take) share.match_count = '0;
+    share.stop = share.match_start + share.match_count;
+    share.base = op + PosW'(share.match_start) - PosW'(seq.offset);
+    share.finish = take && (PosW'(share.lit_count) == seq.lit_len) && (PosW'(share.match_count) == seq.match_len);
+    return share;
+  endfunction
+
+  logic   [StreamLenW-1:0]                 window_base;
+  merge_t                                  merge_b;
+  merge_t                                  merge_c;
+  logic   [    Merges-1:0][StreamLenW-1:0] merge_rel;
+  logic   [    Merges-1:0][    CountW-1:0] merge_lit;
+  logic   [    Merges-1:0][    CountW-1:0] merge_match;
+  logic   [    Merges-1:0][    CountW-1:0] merge_match_start;
+  logic   [    Merges-1:0][      PosW-1:0] merge_base;
+  logic   [    Merges-1:0]                 merge_finish;
+  logic   [    Merges-1:0][    CountW-1:0] merge_start;
+  logic   [    CountW-1:0]                 total;
+
+  assign window_base = {lit_ptr_q[StreamLenW-1:5], 5'd0};
+
+  // Each merged sequence is worked out for every start position in parallel
+  // and then picked by where the sequence before it stopped. This keeps the
+  // three sequences of a beat from forming one long arithmetic chain.
+  merge_t [BeatOut:0] option_b;
+  merge_t [BeatOut:0] option_c;
+
+  for (genvar start = 0; start <= BeatOut; start++) begin : g_option
+    assign option_b[start] = merge_share(
+        1'b1, CountW'(start), seq_valid_i[0], seq_i[0], window_base, op_q
+    );
+    assign option_c[start] = merge_share(
+        1'b1, CountW'(start), seq_valid_i[1], seq_i[1], window_base, op_q
+    );
+  end
+
+  always_comb begin
+    merge_b = option_b[used];
+    if (!finish) begin
+      merge_b.finish = 1'b0;
+      merge_b.lit_count = '0;
+      merge_b.match_count = '0;
+      merge_b.match_start = used;
+      merge_b.stop = used;
+    end
+    merge_b.base = op_q + PosW'(merge_b.match_start) - PosW'(seq_i[0].offset);
+
+    merge_c = option_c[merge_b.stop];
+    if (!merge_b.finish) begin
+      merge_c.finish = 1'b0;
+      merge_c.lit_count = '0;
+      merge_c.match_count = '0;
+      merge_c.match_start = merge_b.stop;
+      merge_c.stop = merge_b.stop;
+    end
+    merge_c.base = op_q + PosW'(merge_c.match_start) - PosW'(seq_i[1].offset);
+  end
+
+  assign merge_rel = {merge_c.rel, merge_b.rel};
+  assign merge_lit = {merge_c.lit_count, merge_b.lit_count};
+  assign merge_match = {merge_c.match_count, merge_b.match_count};
+  assign merge_match_start = {merge_c.match_start, merge_b.match_start};
+  assign merge_base = {merge_c.base, merge_b.base};
+  assign merge_finish = {merge_c.finish, merge_b.finish};
+  assign merge_start = {merge_b.stop, used};
+  assign total = merge_c.stop;
+
+
+  for (genvar k = 0; k < BeatOut; k++) begin : g_sel
+    logic [ByteIdxW-1:0] j;
+    logic [ByteIdxW-1:0] phase;
+    logic [    CountW:0] rel;
+
+    assign j = ByteIdxW'(CountW'(k) - lit_count);
+    assign phase = (offset_q < OffsetW'(BeatOut)) ? ModTable[offset_q[ByteIdxW-1:0]][j] : j;
+    // Source position relative to the beat start, lit_count - offset + phase, is
+    // non-negative only for a short offset reaching into this beat's literals
+    assign rel = (CountW + 1)'(lit_count) + (CountW + 1)'(phase) - (CountW + 1)'(offset_q[ByteIdxW:0]);
+
+    always_comb begin
+      if (CountW'(k) < lit_count) begin
+        sel[k] = '{src: FromLit, index: LitIdxW'(lit_ptr_q[4:0]) + LitIdxW'(k)};
+      end else if (CountW'(k) < used && offset_q < OffsetW'(BeatOut) && !rel[CountW]) begin
+        sel[k] = '{src: FromLit, index: LitIdxW'(lit_ptr_q[4:0]) + LitIdxW'(rel)};
+      end else if (CountW'(k) < used) begin
+        sel[k] = '{src: FromPortA, index: LitIdxW'(phase)};
+      end else if (CountW'(k) < merge_match_start[0]) begin
+        sel[k] = '{
+            src: FromLit,
+            index: LitIdxW'(merge_rel[0]) + LitIdxW'(CountW'(k) - merge_start[0])
+        };
+      end else if (CountW'(k) < merge_start[1]) begin
+        sel[k] = '{src: FromPortB, index: LitIdxW'(CountW'(k) - merge_match_start[0])};
+      end else if (CountW'(k) < merge_match_start[1]) begin
+        sel[k] = '{
+            src: FromLit,
+            index: LitIdxW'(merge_rel[1]) + LitIdxW'(CountW'(k) - merge_start[1])
+        };
+      end else begin
+        sel[k] = '{src: FromPortC, index: LitIdxW'(CountW'(k) - merge_match_start[1])};
+      end
+    end
+  end
+
+  // Sequences used up this cycle, and the one left as current
+  decomp_seq_t rest;
+  logic        rest_valid;
+
+  always_comb begin
+    seq_pop_o  = 2'd0;
+    rest       = seq_i[0];
+    rest_valid = 1'b0;
+    if (!busy_q) begin
+      seq_pop_o  = {1'b0, seq_valid_i[0]};
+      rest_valid = seq_valid_i[0];
+    end else if (plan && finish) begin
+      if (merge_finish[1]) begin
+        seq_pop_o  = 2'd2 + 2'(seq_valid_i[2]);
+        rest       = seq_i[2];
+        rest_valid = seq_valid_i[2];
+      end else if (merge_finish[0]) begin
+        seq_pop_o      = 2'd1 + 2'(seq_valid_i[1]);
+        rest           = seq_i[1];
+        rest_valid     = seq_valid_i[1];
+        rest.lit_src   = seq_i[1].lit_src + StreamLenW'(merge_lit[1]);
+        rest.lit_len   = seq_i[1].lit_len - PosW'(merge_lit[1]);
+        rest.match_len = seq_i[1].match_len - PosW'(merge_match[1]);
+      end else begin
+        seq_pop_o = {1'b0, seq_valid_i[0]};
+        rest_valid = seq_valid_i[0];
+        rest.lit_src = seq_i[0].lit_src + StreamLenW'(merge_lit[0]);
+        rest.lit_len = seq_i[0].lit_len - PosW'(merge_lit[0]);
+        rest.match_len = seq_i[0].match_len - PosW'(merge_match[0]);
+      end
+    end
+  end
+
+  assign lit_read_o = plan && ((lit_count != '0) || (merge_lit != '0));
+  assign lit_word_o = StreamBeatW'(lit_ptr_q >> 5);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      lit_ptr_q <= '0;
+      lit_left_q <= '0;
+      offset_q <= '0;
+      match_left_q <= '0;
+      op_q <= '0;
+    end else if (start_i || stop_i) begin
+      busy_q <= 1'b0;
+      lit_ptr_q <= '0;
+      lit_left_q <= '0;
+      offset_q <= '0;
+      match_left_q <= '0;
+      op_q <= '0;
+    end else if (!busy_q || (plan && finish)) begin
+      if (plan) op_q <= op_q + PosW'(total);
+      busy_q <= rest_valid;
+      lit_ptr_q <= rest.lit_src;
+      lit_left_q <= rest.lit_len;
+      offset_q <= rest.offset;
+      match_left_q <= rest.match_len;
+    end else if (plan) begin
+      op_q <= op_q + PosW'(lit_count) + PosW'(match_count);
+      lit_ptr_q <= lit_ptr_q + StreamLenW'(lit_count);
+      lit_left_q <= lit_left_q - PosW'(lit_count);
+      match_left_q <= match_left_q - PosW'(match_count);
+    end
+  end
+
+  // Page buffer, one even/odd bank pair per match read port
+  logic [      Ports-1:0]                  port_read;
+  logic [      Ports-1:0][       PosW-1:0] port_base;
+  logic [      Ports-1:0][WordBytes*8-1:0] even_data;
+  logic [      Ports-1:0][WordBytes*8-1:0] odd_data;
+  logic                                    write_page;
+  logic [  BankAddrW-1:0]                  write_addr;
+  logic [WordBytes*8-1:0]                  write_data;
+  logic [            7:0]                  hist_q     [HistBytes];
+
+  assign port_read = {
+    plan && (merge_match[1] != '0), plan && (merge_match[0] != '0), plan && (match_count != '0)
+  };
+  assign port_base = {merge_base, base};
+
+  assign write_page = (32'({page_word_q, 4'd0}) + 32'(WordBytes) <= 32'(filled_q))
+                   && (page_word_q < (WordIdxW+1)'(PageWords));
+  assign write_addr = BankAddrW'(page_word_q >> 1);
+
+  for (genvar k = 0; k < WordBytes; k++) begin : g_write_data
+    assign write_data[8*k+:8] = hist_q[{page_word_q[2:0], 4'(k)}];
+  end
+
+  for (genvar port = 0; port < Ports; port++) begin : g_port
+    logic [ WordIdxW-1:0] read_word;
+    logic [ WordIdxW-1:0] read_half_even;
+    logic [BankAddrW-1:0] read_addr_even;
+    logic [BankAddrW-1:0] read_addr_odd;
+
+    assign read_word = port_base[port][PosW-2:ByteIdxW];
+    assign read_half_even = WordIdxW'((read_word >> 1) + WordIdxW'(read_word[0]));
+    // The word after the last one is never needed, so its read is clamped
+    assign read_addr_even = (read_half_even >= WordIdxW'(BankDepth))
+                          ? BankAddrW'(BankDepth - 1) : BankAddrW'(read_half_even);
+    assign read_addr_odd = BankAddrW'(read_word >> 1);
+
+    mtc_ram_1r1w #(
+        .Width(WordBytes * 8),
+        .Depth(BankDepth)
+    ) u_page_even (
+        .clk_i       (clk_i),
+        .write_i     (write_page && !page_word_q[0]),
+        .write_addr_i(write_addr),
+        .write_data_i(write_data),
+        .read_i      (port_read[port]),
+        .read_addr_i (read_addr_even),
+        .read_data_o (even_data[port])
+    );
+
+    mtc_ram_1r1w #(
+        .Width(WordBytes * 8),
+        .Depth(BankDepth)
+    ) u_page_odd (
+        .clk_i       (clk_i),
+        .write_i     (write_page && page_word_q[0]),
+        .write_addr_i(write_addr),
+        .write_data_i(write_data),
+        .read_i      (port_read[port]),
+        .read_addr_i (read_addr_odd),
+        .read_data_o (odd_data[port])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_word_q <= '0;
+    end else if (start_i || stop_i) begin
+      page_word_q <= '0;
+    end else if (write_page) begin
+      page_word_q <= page_word_q + 1'b1;
+    end
+  end
+
+  // Assembly stage
+  logic                              x2_valid_q;
+  logic      [   PosW-1:0]           x2_op_q;
+  logic      [ CountW-1:0]           x2_count_q;
+  logic      [  Ports-1:0][PosW-1:0] x2_base_q;
+  logic      [ WordIdxW:0]           x2_ram_limit_q;
+  byte_sel_t [BeatOut-1:0]           x2_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      x2_valid_q     <= 1'b0;
+      x2_op_q        <= '0;
+      x2_count_q     <= '0;
+      x2_base_q      <= '0;
+      x2_ram_limit_q <= '0;
+      x2_sel_q       <= '0;
+    end else begin
+      x2_valid_q     <= plan && !start_i && !stop_i;
+      x2_op_q        <= op_q;
+      x2_count_q     <= total;
+      x2_base_q      <= port_base;
+      x2_ram_limit_q <= page_word_q;
+      x2_sel_q       <= sel;
+    end
+  end
+
+  logic [LitWindow-1:0][        7:0]      lit_bytes;
+  logic [    Ports-1:0][BeatOut-1:0][7:0] hist_bytes;
+  logic [  BeatOut-1:0][        7:0]      out_bytes;
+
+  assign lit_bytes = lit_data_i;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_gather
+    logic [2*WordBytes-1:0][7:0] page_pair;
+
+    assign page_pair = x2_base_q[port][ByteIdxW] ? {even_data[port], odd_data[port]}
+                                                 : {odd_data[port], even_data[port]};
+
+    for (genvar k = 0; k < BeatOut; k++) begin : g_byte
+      logic [PosW-1:0] pos;
+      logic [     4:0] page_at;
+      logic            in_ram;
+      logic            used_here;
+
+      assign pos                 = x2_base_q[port] + PosW'(k);
+      assign page_at             = 5'(x2_base_q[port][ByteIdxW-1:0]) + 5'(k);
+      assign in_ram              = (WordIdxW + 1)'(pos[PosW-1:ByteIdxW]) < x2_ram_limit_q;
+      assign hist_bytes[port][k] = in_ram ? page_pair[page_at] : hist_q[pos[SlotW-1:0]];
+
+      // A history byte taken from the flops must still be held there
+      always_comb begin
+        used_here = 1'b0;
+        for (int unsigned i = 0; i < BeatOut; i++) begin
+          if (CountW'(i) < x2_count_q && x2_sel_q[i].src == byte_src_e'(port + 1)
+              && x2_sel_q[i].index == LitIdxW'(k)) begin
+            used_here = 1'b1;
+          end
+        end
+      end
+
+      `MTC_ASSERT(FlopSourceHeld,
+                  x2_valid_q && used_here && !in_ram |-> (pos < x2_op_q)
+                  && (32'(x2_op_q) - 32'(pos) <= 32'(HistBytes)),
+                  clk_i, rst_ni)
+    end
+  end
+
+  for (genvar k = 0; k < BeatOut; k++) begin : g_assemble
+    always_comb begin
+      unique case (x2_sel_q[k].src)
+        FromPortA: out_bytes[k] = hist_bytes[0][x2_sel_q[k].index[ByteIdxW-1:0]];
+        FromPortB: out_bytes[k] = hist_bytes[1][x2_sel_q[k].index[ByteIdxW-1:0]];
+        FromPortC: out_bytes[k] = hist_bytes[2][x2_sel_q[k].index[ByteIdxW-1:0]];
+        default:   out_bytes[k] = lit_bytes[x2_sel_q[k].index];
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (x2_valid_q) begin
+      for (int unsigned slot = 0; slot < HistBytes; slot++) begin
+        logic [SlotW-1:0] rel;
+        rel = SlotW'(slot) - x2_op_q[SlotW-1:0];
+        if (rel < SlotW'(x2_count_q)) hist_q[slot] <= out_bytes[rel[ByteIdxW-1:0]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= '0;
+    end else if (start_i || stop_i) begin
+      filled_q <= '0;
+    end else if (x2_valid_q) begin
+      filled_q <= x2_op_q + PosW'(x2_count_q);
+    end
+  end
+
+  // Completed lines
+  assign line_push_o  = (32'({lines_q, 6'd0}) + 32'(LineBytes) <= 32'(filled_q))
+                     && (lines_q < LineCountW'(LinesPerPage)) && line_room_i;
+  assign line_index_o = lines_q[LineW-1:0];
+
+  for (genvar k = 0; k < LineBytes; k++) begin : g_line
+    assign line_data_o[8*k+:8] = hist_q[{lines_q[0], 6'(k)}];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lines_q <= '0;
+    end else if (start_i || stop_i) begin
+      lines_q <= '0;
+    end else if (line_push_o) begin
+      lines_q <= lines_q + 1'b1;
+    end
+  end
+
+  assign lines_o = lines_q;
+  assign done_o  = (filled_q == PageEnd) && (lines_q == LineCountW'(LinesPerPage)) && !busy_q
+                && !x2_valid_q;
+
+  // Checks
+  `MTC_ASSERT(PageWriteInRange, write_page |-> (page_word_q < (WordIdxW + 1)'(PageWords)), clk_i,
+              rst_ni)
+  `MTC_ASSERT(BeatInPage, plan |-> (32'(op_q) + 32'(total) <= 32'(PageBytes)), clk_i, rst_ni)
+  `MTC_ASSERT(
+      MatchSourceInPage,
+      plan && match_count != '0 |-> (32'(offset_q) <= 32'(op_q) + 32'(lit_count)) && (offset_q != '0),
+      clk_i, rst_ni)
+  `MTC_ASSERT(BeatMakesProgress, plan |-> (lit_count != '0) || (match_count != '0), clk_i, rst_ni)
+
+  for (genvar m = 0; m < Merges; m++) begin : g_merge_check
+    `MTC_ASSERT(MergedSourceBeforeBeat,
+                plan && merge_match[m] != '0
+                |-> (32'(seq_i[m].offset) >= 32'(merge_match_start[m]) + 32'(merge_match[m]))
+                && (32'(seq_i[m].offset) <= 32'(op_q) + 32'(merge_match_start[m])),
+                clk_i, rst_ni)
+    `MTC_ASSERT(
+        MergedLiteralsInWindow,
+        plan && merge_lit[m] != '0 |-> (32'(merge_rel[m]) + 32'(merge_lit[m]) <= 32'(LitWindow)),
+        clk_i, rst_ni)
+  end
+  `MTC_ASSERT(
+      LineBeforeOverwrite,
+      x2_valid_q |-> (32'(x2_op_q) + 32'(x2_count_q) <= 32'({lines_q, 6'd0}) + 32'(2 * LineBytes)),
+      clk_i, rst_ni)
+endmodule
