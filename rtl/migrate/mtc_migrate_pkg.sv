@@ -1,0 +1,73 @@
+// Types shared between the sub-modules of the migration engine
+package mtc_migrate_pkg;
+  import mtc_pkg::*;
+
+  // Outstanding memory traffic per job
+  localparam int unsigned NearCountW = 7;
+  localparam int unsigned FarCountW = 8;
+  localparam int unsigned FarWriteCountW = 2;
+
+  // Near tag fields: {kind, 2'b00, job}
+  localparam logic [1:0] NearKindWrite = 2'd0;
+  localparam logic [1:0] NearKindRead = 2'd1;
+
+  // Meta tag of the sweep, jobs use their slot number
+  localparam logic [MetaTagW-1:0] MetaTagSweep = 8'h80;
+
+  // Demotion reads into the compressor
+  localparam int unsigned ReadFifoLines = 8;
+  localparam int unsigned ReadChunkLines = 4;
+
+  // Delayed free queue
+  localparam int unsigned FreeQueueDepth = 16;
+  localparam int unsigned FreeReserve = 2 * Jobs;
+
+  // Signed byte count of the token bucket
+  localparam int unsigned BucketW = 34;
+  localparam int unsigned ChargeW = 14;
+
+  // Cycles a job may take to wind down once its watchdog has fired
+  localparam int unsigned WindDownCycles = 4096;
+
+  // What a job slot asks of the shared datapath
+  typedef struct packed {
+    logic                  active;
+    logic                  background;
+    job_kind_e             kind;
+    logic [PageW-1:0]      page;
+    logic [FrameW-1:0]     frame;
+    logic                  frame_valid;
+    logic                  decode_req;
+    logic                  serve;
+    logic [SectorW-1:0]    far_sector;
+    logic [StreamLenW-1:0] far_length;
+    logic [CrcW-1:0]       far_crc;
+    logic                  zero_req;
+    logic                  compress_req;
+    logic                  far_write_req;
+    logic [SectorW-1:0]    slot_sector;
+    logic                  slot_valid;
+    logic                  timeout;
+    logic [ReadTagW-1:0]   fwd_tag;
+    logic [LineW-1:0]      fwd_first;
+    logic [LineW-1:0]      fwd_last;
+  } job_ctl_t;
+
+  // What the shared datapath tells a job slot
+  typedef struct packed {
+    logic      holds;
+    logic      decode_done;
+    err_code_e decode_code;
+    logic      preempted;
+    logic      zero_done;
+    logic      compress_done;
+    err_code_e compress_code;
+    logic      far_write_done;
+    logic      far_write_error;
+    logic      far_write_busy;
+    logic      near_write_busy;
+    logic      near_error;
+    logic      ids_busy;
+  } job_stat_t;
+
+endpackage
