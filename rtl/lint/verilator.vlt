@@ -5,3 +5,23 @@ lint_off -rule UNUSEDPARAM -file "*/mtc_pkg.sv"
 lint_off -rule PINCONNECTEMPTY
 // The synchronizer chain is meant to be reset asynchronously and shifted synchronously
 lint_off -rule SYNCASYNCNET -file "*/mtc_rst_sync.sv"
+// APB registers are word aligned, so the byte address bits are ignored
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_ctrl.sv" -match "*paddr_i*"
+// The control unit only needs the status of its own metadata answers
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_ctrl.sv" -match "*meta_rsp_i*"
+// The host port reads only its own fields of the configuration
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_host*.sv" -match "*cfg_i*"
+// Lock, cache, protection and QoS attributes do not change how a host burst is served
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_host_read.sv" -match "*ar_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_host_write.sv" -match "*aw_i*"
+// Host trackers are addressed by tag, so the job number of an answer or a fill is not needed
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_host_*.sv" -match "*meta_rsp_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_host_lookup.sv" -match "*wake_i*"
+// The metadata unit reads only its own fields of the configuration
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_meta*.sv" -match "*cfg_i*"
+// A table block number is the entry address without its offset in the 4 KiB block
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_meta_pkg.sv" -match "*addr*"
+// Allocator submodules take the whole configuration and read only the layout fields
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_alloc_*.sv" -match "*cfg_i*"
+// The background flags of the merged near request steer the arbiter only and never leave the block
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_top.sv" -match "*near_req*"

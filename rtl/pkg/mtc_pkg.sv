@@ -66,6 +66,7 @@ package mtc_pkg;
 
   localparam int unsigned CounterW = 32;
   localparam int unsigned ErrLogEntries = 64;
+  localparam int unsigned LogCountW = $clog2(ErrLogEntries + 1);
 
   // ---------------------------------------------------------------------------
   // AXI constants

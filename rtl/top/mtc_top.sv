@@ -161,6 +161,8 @@ module mtc_top
   logic                   frame_avail;
   logic                   frame_freed;
   logic [FrameCountW-1:0] free_frames;
+  alloc_cmd_t             alloc_cmd;
+  alloc_cmd_done_t        alloc_cmd_done;
 
   stream_setup_t decomp_setup;
   stream_beat_t  decomp_beat;
@@ -331,6 +333,8 @@ module mtc_top
     .frame_avail_o(frame_avail),
     .frame_freed_o(frame_freed),
     .free_frames_o(free_frames),
+    .cmd_i        (alloc_cmd),
+    .cmd_done_o   (alloc_cmd_done),
     .near_req_o   (near_src_req[NearSrcAlloc]),
     .near_rsp_i   (near_src_rsp[NearSrcAlloc]),
     .err_o        (err_reports[ErrSrcAlloc])
@@ -403,6 +407,8 @@ module mtc_top
     .err_i           (err_reports),
     .events_i        (mig_events),
     .free_frames_i   (free_frames),
+    .alloc_cmd_o     (alloc_cmd),
+    .alloc_cmd_done_i(alloc_cmd_done),
     .irq_o           (irq_o)
   );
 
