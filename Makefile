@@ -20,7 +20,7 @@ all: lint elab test
 # Lint every shipped file list with Verilator and slang
 lint:
 	$(VERILATOR) --lint-only -Wall $(VLT) -f $(RTL_F) --top-module $(TOP)
-	slang -f $(RTL_F) --top $(TOP) -Weverything -Wno-unused -Wno-implicit-conv --error-limit=50
+	slang -f $(RTL_F) --top $(TOP) -q -Werror --error-limit=50
 
 # Yosys reads the whole design and checks it structurally
 elab:
@@ -67,3 +67,18 @@ formal:
 	  grep -q "DONE (PASS" $(BUILD)/formal/$$job/logfile.txt; \
 	  echo "formal $$job: PASS"; \
 	done
+
+# Line and branch coverage of the RTL over the whole test list
+COVERAGE_BUILD := $(BUILD)/cov
+coverage:
+	$(MAKE) $(addprefix bench-,$(BENCHES)) BUILD=$(COVERAGE_BUILD) \
+	  VERILATOR_TB_FLAGS='$(VERILATOR_TB_FLAGS) --coverage-line --coverage-user'
+	rm -rf $(COVERAGE_BUILD)/data && mkdir -p $(COVERAGE_BUILD)/data
+	-python3 dv/run_tests.py --build $(COVERAGE_BUILD) --coverage $(COVERAGE_BUILD)/data dv/tests.list
+	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/data/*.dat
+	verilator_coverage --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat
+	python3 dv/coverage_report.py $(COVERAGE_BUILD)/merged.info dv/coverage_exclusions.txt
+
+# Deliberate one-line faults from dv/mutants.tsv, each on a copy of the RTL
+mutants:
+	python3 scripts/mutants.py run --build $(BUILD)/mutants

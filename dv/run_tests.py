@@ -10,6 +10,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--only", default="")
+    parser.add_argument("--coverage", default="",
+                        help="folder for one coverage file per test")
     parser.add_argument("listing")
     args = parser.parse_args()
 
@@ -23,6 +25,8 @@ def main():
         if args.only and args.only not in name:
             continue
         command = command.replace("{build}", args.build)
+        if args.coverage:
+            command += f" +verilator+coverage+file+{args.coverage}/{name}.dat"
         start = time.time()
         result = subprocess.run(command, shell=True, stdout=subprocess.PIPE,
                                 stderr=subprocess.STDOUT, text=True)

@@ -1,0 +1,59 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL from a merged lcov file."""
+import sys
+from collections import defaultdict
+
+TARGET = 90.0
+
+
+def main():
+    info, exclusions = sys.argv[1], sys.argv[2]
+    excluded = set()
+    with open(exclusions) as listing:
+        for line in listing:
+            if line.strip() and not line.startswith("#"):
+                excluded.add(line.split("|")[0].strip())
+    lines = defaultdict(dict)
+    branches = defaultdict(dict)
+    current = None
+    with open(info) as report:
+        for row in report:
+            row = row.strip()
+            if row.startswith("SF:"):
+                current = row[3:]
+                marker = current.find("rtl/")
+                current = current[marker:] if marker >= 0 else None
+            elif current and row.startswith("DA:"):
+                number, hits = row[3:].split(",")[:2]
+                if f"{current}:{number}" not in excluded:
+                    lines[current][number] = max(lines[current].get(number, 0), int(hits))
+            elif current and row.startswith("BRDA:"):
+                number, block, branch, hits = row[5:].split(",")
+                if f"{current}:{number}" not in excluded:
+                    key = (number, block, branch)
+                    taken = 0 if hits == "-" else int(hits)
+                    branches[current][key] = max(branches[current].get(key, 0), taken)
+    if not lines:
+        print("coverage: no RTL lines in the report")
+        return 1
+    line_total = sum(len(found) for found in lines.values())
+    line_hit = sum(1 for found in lines.values() for hits in found.values() if hits)
+    branch_total = sum(len(found) for found in branches.values())
+    branch_hit = sum(1 for found in branches.values() for hits in found.values() if hits)
+    for path in sorted(lines):
+        found = lines[path]
+        hit = sum(1 for hits in found.values() if hits)
+        print(f"{path:45s} lines {hit:5d}/{len(found):5d} {100.0 * hit / len(found):6.1f}%")
+    line_percent = 100.0 * line_hit / line_total
+    print(f"lines: {line_hit}/{line_total} = {line_percent:.1f}% (target {TARGET}%)")
+    if branch_total:
+        branch_percent = 100.0 * branch_hit / branch_total
+        print(f"branches: {branch_hit}/{branch_total} = {branch_percent:.1f}% (target {TARGET}%)")
+    else:
+        branch_percent = 0.0
+        print("branches: none reported, which counts as a miss")
+    return 0 if line_percent >= TARGET and branch_percent >= TARGET else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
