@@ -255,7 +255,7 @@ demotion (nothing is committed and the page stays NEAR with its frame).
    * - zero fill
      - host write to a ZERO page
      - frame written with zeros, page NEAR, then the write completes
-     - page stays ZERO, the write answers SLVERR
+     - page QUARANTINED with no location, the frame retired, the write answers SLVERR
    * - demotion
      - CLOCK sweep, free frames below the low watermark
      - page FAR, ZERO or NEAR+incompressible, the frame freed where it is no longer used
@@ -270,6 +270,11 @@ which is then abandoned with its page still FAR. Every job has a watchdog of
 ``JOB_TIMEOUT`` cycles counted from the time it holds a stream buffer or the
 compressor. A job that passes it ends with ``JOB_TIMEOUT``, leaves its page in
 the state it had, and poisons the lines it had not yet returned.
+
+A failed zero fill cannot leave the page ZERO, because the waiting write
+would then replay, start a new zero fill and hide the error. The page is
+quarantined instead (it held no data), the write answers SLVERR, and software
+releases the page to ZERO when it wants it back.
 
 Frames and far slots
 ~~~~~~~~~~~~~~~~~~~~
@@ -472,7 +477,8 @@ page, code and syndrome, with a count of entries lost while it was full.
    * - 15
      - NEAR_SLVERR
      - near SLVERR on a job's own traffic
-     - unchanged (the job fails before it commits)
+     - unchanged (the job fails before it commits), except a failed zero fill,
+       which quarantines the page
    * - 16
      - JOB_TIMEOUT
      - a job passed ``JOB_TIMEOUT``
