@@ -1,0 +1,80 @@
+#include "tests.h"
+
+HostTxnPtr random_txn(Rng& rng, uint64_t page, const TrafficOptions& options) {
+  bool write = rng.chance(options.write_percent);
+  uint8_t id = uint8_t(rng.below(options.ids));
+  unsigned size = 6;
+  unsigned burst = kIncr;
+  unsigned len = 0;
+  uint64_t offset = 0;
+  if (options.full_lines) {
+    len = rng.below(std::min(options.max_len, 63u) + 1);
+    offset = 64 * rng.below(64 - len);
+  } else {
+    if (rng.chance(options.narrow_percent)) size = rng.below(6);
+    unsigned pick = rng.below(10);
+    burst = pick < 6 ? kIncr : pick < 8 ? kWrap : kFixed;
+    unsigned bytes = 1u << size;
+    if (burst == kIncr) {
+      unsigned most = std::min<unsigned>({options.max_len, 255u, 4096u / bytes - 1});
+      len = rng.below(most + 1);
+      uint64_t span = uint64_t(len + 1) * bytes;
+      offset = bytes * rng.below(unsigned((4096 - span) / bytes + 1));
+      if (size > 0 && rng.chance(20)) offset += rng.below(bytes);
+    } else if (burst == kWrap) {
+      len = (2u << rng.below(4)) - 1;
+      offset = bytes * rng.below(4096 / bytes);
+    } else {
+      len = rng.below(16);
+      offset = bytes * rng.below(4096 / bytes);
+      if (size > 0 && rng.chance(20)) offset += rng.below(bytes);
+    }
+  }
+  uint64_t addr = (page << 12) + offset;
+  return write ? make_write(id, addr, len, size, burst, rng, rng.chance(50)) : make_read(id, addr, len, size, burst);
+}
+
+HostTxnPtr line_read(uint8_t id, uint64_t page, unsigned first_line, unsigned lines) {
+  return make_read(id, (page << 12) + 64 * first_line, lines - 1, 6, kIncr);
+}
+
+HostTxnPtr line_write(Rng& rng, uint8_t id, uint64_t page, unsigned first_line, unsigned lines) {
+  return make_write(id, (page << 12) + 64 * first_line, lines - 1, 6, kIncr, rng, true);
+}
+
+void preload_near_range(Bench& bench, uint64_t first_page, unsigned count) {
+  for (unsigned i = 0; i < count; i++) bench.preload_near(first_page + i, random_page(bench.rng));
+}
+
+std::vector<Page>& corpus_pages() {
+  static std::vector<Page> pages;
+  if (pages.empty()) {
+    CorpusOptions options;
+    options.elf_pages = 48;
+    options.python_pages = 48;
+    options.zero_pages = 2;
+    options.random_pages = 4;
+    options.repeat_pages = 4;
+    pages = build_corpus(options);
+  }
+  return pages;
+}
+
+std::shared_ptr<PageBytes> corpus_page(PageClass kind, unsigned index) {
+  unsigned seen = 0;
+  for (auto& page : corpus_pages())
+    if (page.kind == kind && seen++ == index) return std::make_shared<PageBytes>(page.bytes);
+  tb_fail("corpus has no page %u of class %s", index, page_class_name(kind));
+}
+
+void print_stats(Bench& bench, const char* name) {
+  auto& s = bench.model.stats;
+  tb_note("%s: %llu reads and %llu writes done, %llu beats checked (%llu bytes, %llu deferred), %llu poisoned, "
+          "%llu DECERR, %llu writes OKAY, %llu failed, near %llu AR %llu AW, far %llu AR %llu AW, %llu cycles",
+          name, (unsigned long long)bench.host.reads_done, (unsigned long long)bench.host.writes_done,
+          (unsigned long long)s.beats_checked, (unsigned long long)s.bytes_checked, (unsigned long long)s.deferred,
+          (unsigned long long)s.poisoned, (unsigned long long)s.decerr, (unsigned long long)s.writes_ok,
+          (unsigned long long)s.writes_failed, (unsigned long long)bench.near.stats.reads,
+          (unsigned long long)bench.near.stats.writes, (unsigned long long)bench.far.stats.reads,
+          (unsigned long long)bench.far.stats.writes, (unsigned long long)bench.cycle);
+}

@@ -1,0 +1,122 @@
+// AXI4 memory model for the near and far tiers
+#pragma once
+
+#include <deque>
+#include <unordered_map>
+
+#include "tb.h"
+
+// Pointers into the Verilated model for one master port
+struct AxiPort {
+  uint8_t *awid, *awlen, *awsize, *awburst, *awvalid, *awready;
+  uint64_t* awaddr;
+  void *wdata, *wstrb;
+  uint8_t *wlast, *wvalid, *wready;
+  uint8_t *bid, *bresp, *bvalid, *bready;
+  uint8_t *arid, *arlen, *arsize, *arburst, *arvalid, *arready;
+  uint64_t* araddr;
+  void* rdata;
+  uint8_t *rid, *rresp, *rlast, *rvalid, *rready;
+};
+
+struct MemConfig {
+  unsigned latency_min = 20;
+  unsigned latency_max = 100;
+  unsigned ready_percent = 90;  // AR, AW and W ready
+  unsigned interleave_percent = 0;  // chance to switch read bursts between beats
+};
+
+// One injected fault. Matches every beat whose line address lies in
+// [low, high) on the chosen direction; count < 0 never runs out.
+struct MemFault {
+  enum Kind { kSlverr, kFlip } kind = kSlverr;
+  bool on_read = true;
+  bool on_write = false;
+  uint64_t low = 0, high = 0;
+  int count = -1;
+  bool last_beat_only = false;
+  unsigned flip_bit = 0;   // bit within the beat
+  unsigned flip_bit2 = ~0u;  // optional second bit
+  int hits = 0;
+};
+
+struct MemStats {
+  uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0;
+};
+
+class MemModel {
+ public:
+  MemModel(const char* name, unsigned beat_bytes, unsigned id_bits, unsigned expect_size, AxiPort port,
+           uint64_t seed);
+
+  MemConfig config;
+  bool trace = false;
+  MemStats stats;
+  std::vector<MemFault> faults;
+
+  // Optional hooks
+  std::function<void(uint8_t id, uint64_t addr, unsigned len)> on_ar;
+  std::function<void(uint8_t id, uint64_t addr, unsigned len)> on_aw;
+  std::function<void(uint8_t id, uint64_t addr, uint64_t cycle_ar)> on_first_r;
+  std::function<void(uint64_t addr, unsigned resp)> on_write_done;
+
+  // Backdoor, any byte range
+  void poke(uint64_t addr, const uint8_t* data, size_t bytes);
+  void peek(uint64_t addr, uint8_t* data, size_t bytes) const;
+  void fill(uint64_t addr, uint8_t value, size_t bytes);
+  void clear_memory() { memory_.clear(); }
+  bool written(uint64_t addr) const { return memory_.count(addr / beat_) != 0; }
+
+  void reset();
+  void sample();
+  void drive();
+  bool idle() const;
+  unsigned outstanding() const;
+
+  uint64_t beats_since_reset = 0;
+
+ private:
+  struct Txn {
+    uint8_t id;
+    uint64_t addr;
+    unsigned len;
+    uint64_t ready_cycle;
+    uint64_t ar_cycle;
+    unsigned beat = 0;
+    bool write;
+    std::vector<std::vector<uint8_t>> data;
+    std::vector<std::vector<uint8_t>> strobe;
+    unsigned resp = kOkay;
+  };
+
+  unsigned latency();
+  void check_burst(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst, unsigned id);
+  const MemFault* match(bool read, uint64_t beat_addr, bool last, const std::vector<uint8_t>* strobe = nullptr);
+  std::vector<uint8_t>& beat_storage(uint64_t beat_index);
+
+  std::string name_;
+  unsigned beat_;
+  unsigned id_bits_;
+  unsigned expect_size_;
+  AxiPort port_;
+  Rng rng_;
+
+  std::unordered_map<uint64_t, std::vector<uint8_t>> memory_;
+  std::unordered_map<unsigned, uint64_t> read_ready_by_id_, write_ready_by_id_;
+  std::deque<std::shared_ptr<Txn>> reads_;
+  std::deque<std::shared_ptr<Txn>> writes_waiting_data_;
+  std::deque<std::shared_ptr<Txn>> writes_waiting_b_;
+  std::shared_ptr<Txn> current_read_;
+  std::shared_ptr<Txn> current_b_;
+
+  // Sampled handshakes
+  bool ar_fire_ = false, aw_fire_ = false, w_fire_ = false, r_fire_ = false, b_fire_ = false;
+  uint8_t s_id_ = 0;
+  uint64_t s_addr_ = 0;
+  unsigned s_len_ = 0;
+  uint8_t s_awid_ = 0;
+  uint64_t s_awaddr_ = 0;
+  unsigned s_awlen_ = 0;
+  std::vector<uint8_t> s_wdata_, s_wstrb_;
+  bool s_wlast_ = false;
+};

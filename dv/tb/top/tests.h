@@ -1,0 +1,37 @@
+// Test registry of the top-level bench
+#pragma once
+
+#include "Vmtc_top.h"
+#include "bench.h"
+
+using TestFunction = void (*)(Bench&);
+
+struct TestRegistry {
+  static std::map<std::string, TestFunction>& all() {
+    static std::map<std::string, TestFunction> tests;
+    return tests;
+  }
+  TestRegistry(const char* name, TestFunction function) { all()[name] = function; }
+};
+
+#define TOP_TEST(name)                                   \
+  static void test_##name(Bench& bench);                 \
+  static TestRegistry register_##name(#name, test_##name); \
+  static void test_##name(Bench& bench)
+
+// Traffic helpers shared by the tests
+struct TrafficOptions {
+  unsigned write_percent = 30;
+  unsigned narrow_percent = 30;
+  unsigned max_len = 63;
+  unsigned ids = 16;
+  bool full_lines = false;
+};
+
+HostTxnPtr random_txn(Rng& rng, uint64_t page, const TrafficOptions& options);
+HostTxnPtr line_read(uint8_t id, uint64_t page, unsigned first_line, unsigned lines);
+HostTxnPtr line_write(Rng& rng, uint8_t id, uint64_t page, unsigned first_line, unsigned lines);
+void preload_near_range(Bench& bench, uint64_t first_page, unsigned count);
+std::vector<Page>& corpus_pages();
+std::shared_ptr<PageBytes> corpus_page(PageClass kind, unsigned index);
+void print_stats(Bench& bench, const char* name);

@@ -1,0 +1,198 @@
+#include <lz4.h>
+
+#include <algorithm>
+
+#include "mtc_regs.h"
+#include "tests.h"
+
+namespace {
+
+void fixed_latency(MemModel& memory, unsigned cycles) {
+  memory.config.latency_min = memory.config.latency_max = cycles;
+  memory.config.ready_percent = 100;
+}
+
+void full_speed_host(Bench& bench) {
+  bench.host.config.valid_percent = 100;
+  bench.host.config.rready_percent = 100;
+  bench.host.config.bready_percent = 100;
+}
+
+// Single-line reads over the pages, lines per cycle from the first AR to the last beat
+double measure_reads(Bench& bench, const std::vector<uint64_t>& pages, unsigned count) {
+  std::vector<HostTxnPtr> reads;
+  for (unsigned i = 0; i < count; i++) {
+    reads.push_back(line_read(uint8_t(bench.rng.below(256)), pages[bench.rng.below(unsigned(pages.size()))],
+                              bench.rng.below(64), 1));
+    bench.host.push(reads.back());
+  }
+  bench.drain();
+  uint64_t first = ~0ULL, last = 0;
+  for (auto& txn : reads) {
+    first = std::min(first, txn->accept_cycle);
+    last = std::max(last, txn->done_cycle);
+  }
+  return double(count) / double(last - first + 1);
+}
+
+void warm(Bench& bench, const std::vector<uint64_t>& pages) {
+  for (uint64_t page : pages) bench.host.push(line_read(uint8_t(page), page, 0, 1));
+  bench.drain();
+}
+
+uint64_t median(std::vector<uint64_t> values) {
+  std::sort(values.begin(), values.end());
+  return values.empty() ? 0 : values[values.size() / 2];
+}
+
+}  // namespace
+
+// Uniformly random near reads: warm consecutive pages, a random page set, and cold metadata
+TOP_TEST(perf_near_throughput) {
+  Layout& layout = bench.model.layout;
+  layout.page_count = 32768;
+  layout.frame_count = 12288;
+  bench.clear_table();
+  std::vector<uint64_t> consecutive, random_set, cold_set;
+  for (uint64_t page = 0; page < 4096; page++) consecutive.push_back(page);
+  std::vector<uint64_t> pool;
+  for (uint64_t page = 4096; page < layout.page_count; page++) pool.push_back(page);
+  for (size_t i = pool.size(); i > 1; i--) std::swap(pool[i - 1], pool[bench.rng.below(unsigned(i))]);
+  random_set.assign(pool.begin(), pool.begin() + 4096);
+  cold_set.assign(pool.begin() + 4096, pool.begin() + 8192);
+  for (auto* set : {&consecutive, &random_set, &cold_set})
+    for (uint64_t page : *set) bench.preload_near(page, random_page(bench.rng));
+  fixed_latency(bench.near, 60);
+  bench.start();
+  full_speed_host(bench);
+  unsigned count = unsigned(bench.args.num("count", 4096));
+
+  warm(bench, consecutive);
+  double warm_rate = measure_reads(bench, consecutive, count);
+  warm(bench, random_set);
+  double random_rate = measure_reads(bench, random_set, count);
+  double cold_rate = measure_reads(bench, cold_set, count);
+  tb_note("perf_near_throughput: %.3f lines/cycle on 4,096 consecutive warm pages (target 0.9), %.3f on a random "
+          "warm set of 4,096 pages, %.3f with cold metadata, 60-cycle near model, %u reads each",
+          warm_rate, random_rate, cold_rate, count);
+  print_stats(bench, "perf_near_throughput");
+  TB_CHECK(warm_rate >= 0.9, "throughput %.3f lines/cycle is below 0.9", warm_rate);
+}
+
+// Cycles added to the near latency on a metadata hit, one read at a time
+TOP_TEST(perf_hit_latency) {
+  bench.clear_table();
+  preload_near_range(bench, 0, 64);
+  fixed_latency(bench.near, 60);
+  bench.start();
+  full_speed_host(bench);
+  std::vector<uint64_t> pages;
+  for (uint64_t page = 0; page < 64; page++) pages.push_back(page);
+  warm(bench, pages);
+
+  uint64_t near_latency = 0;
+  bench.near.on_first_r = [&](uint8_t id, uint64_t, uint64_t ar_cycle) {
+    if ((id >> 6) == 1) near_latency = tb_cycle() - ar_cycle;
+  };
+  std::vector<uint64_t> added;
+  for (unsigned i = 0; i < 256; i++) {
+    unsigned lines = 1 + bench.rng.below(4);
+    auto read = line_read(uint8_t(i), bench.rng.below(64), bench.rng.below(65 - lines), lines);
+    near_latency = 0;
+    bench.host.push(read);
+    bench.drain();
+    TB_CHECK(near_latency, "read %u reached no near read", i);
+    added.push_back(read->first_cycle - read->accept_cycle - near_latency);
+    if (added.back() > 6)
+      tb_note("perf_hit_latency: read %u of page %llu line %u took %llu cycles over a near latency of %llu", i,
+              (unsigned long long)read->page(), read->first_line(),
+              (unsigned long long)(read->first_cycle - read->accept_cycle), (unsigned long long)near_latency);
+  }
+  uint64_t worst = *std::max_element(added.begin(), added.end());
+  tb_note("perf_hit_latency: cycles added on a metadata hit: max %llu, median %llu over %zu reads (target 6)",
+          (unsigned long long)worst, (unsigned long long)median(added), added.size());
+  TB_CHECK(worst <= 6, "a metadata hit added %llu cycles", (unsigned long long)worst);
+}
+
+// Last line of an LZ4_compress_default page: AR to first beat, with a hit and with a miss
+TOP_TEST(perf_far_latency) {
+  const unsigned per_class = unsigned(bench.args.num("pages", 16));
+  const unsigned near_pages = 4 * per_class + 8;
+  bench.model.layout.frame_count = near_pages;
+  bench.clear_table();
+  preload_near_range(bench, 0, near_pages);
+
+  // Compressible ELF and Python pages: one group warms, one stays cold
+  std::vector<std::pair<uint64_t, PageClass>> warm_pages, cold_pages;
+  uint64_t next_page = 256;
+  for (PageClass kind : {PageClass::Elf, PageClass::Python}) {
+    unsigned taken = 0;
+    for (auto& page : corpus_pages()) {
+      if (page.kind != kind || taken == 2 * per_class) continue;
+      auto bytes = std::make_shared<PageBytes>(page.bytes);
+      std::vector<char> out(LZ4_compressBound(4096));
+      int length = LZ4_compress_default(reinterpret_cast<const char*>(bytes->data()), out.data(), 4096, int(out.size()));
+      if (length <= 0 || length > int(kStreamMax)) continue;
+      uint64_t number = next_page++;
+      bench.preload_far(number, bytes);
+      (taken < per_class ? warm_pages : cold_pages).push_back({number, kind});
+      taken++;
+    }
+    TB_CHECK(taken == 2 * per_class, "corpus has only %u compressible %s pages", taken, page_class_name(kind));
+  }
+  fixed_latency(bench.near, 60);
+  fixed_latency(bench.far, 60);
+  bench.start();
+  full_speed_host(bench);
+
+  auto measure = [&](uint64_t page) {
+    auto read = line_read(uint8_t(page), page, 63, 1);
+    bench.host.push(read);
+    bench.drain();
+    return read->first_cycle - read->accept_cycle;
+  };
+  struct Figures {
+    std::vector<uint64_t> all, elf, python;
+    void add(PageClass kind, uint64_t value) {
+      all.push_back(value);
+      (kind == PageClass::Elf ? elf : python).push_back(value);
+    }
+    uint64_t worst() const { return all.empty() ? 0 : *std::max_element(all.begin(), all.end()); }
+    void print(const char* what) const {
+      tb_note("perf_far_latency: %s: max %llu median %llu (ELF max %llu median %llu, Python max %llu median %llu)",
+              what, (unsigned long long)worst(), (unsigned long long)median(all),
+              (unsigned long long)(elf.empty() ? 0 : *std::max_element(elf.begin(), elf.end())),
+              (unsigned long long)median(elf),
+              (unsigned long long)(python.empty() ? 0 : *std::max_element(python.begin(), python.end())),
+              (unsigned long long)median(python));
+    }
+  } serve_hit, promote_hit, promote_miss;
+
+  // No free frame: the first read is served and leaves the entry cached as FAR
+  for (auto& [page, kind] : warm_pages) {
+    bench.host.push(line_read(1, page, 0, 1));
+    bench.drain();
+    serve_hit.add(kind, measure(page));
+  }
+
+  // Free every frame, then promote with a hit and with a miss
+  for (uint64_t page = 0; page < near_pages; page++) {
+    bench.command(MTC_OP_RELEASE, page);
+    bench.model.release(page, bench.cycle);
+  }
+  bench.run_until([&] { return bench.apb_read(MTC_FREE_FRAMES) == near_pages; }, 20000, "released frames to return");
+  for (auto& [page, kind] : warm_pages) promote_hit.add(kind, measure(page));
+  for (auto& [page, kind] : cold_pages) promote_miss.add(kind, measure(page));
+
+  serve_hit.print("serve job, metadata hit");
+  promote_hit.print("promotion, metadata hit");
+  promote_miss.print("promotion, metadata miss");
+  auto counters = bench.read_counters();
+  tb_note("perf_far_latency: SERVE %u PROMOTION %u", counters[MTC_CNT_SERVE], counters[MTC_CNT_PROMOTION]);
+  TB_CHECK(counters[MTC_CNT_SERVE] >= warm_pages.size(), "the warm-up reads were not served");
+  TB_CHECK(promote_hit.worst() <= 420, "last line took %llu cycles with a metadata hit",
+           (unsigned long long)promote_hit.worst());
+  TB_CHECK(promote_miss.worst() <= 420, "last line took %llu cycles with a metadata miss",
+           (unsigned long long)promote_miss.worst());
+  bench.audit();
+}
