@@ -175,6 +175,7 @@ acceptance order:
   read returns.
 * Two writes to a common line take effect in acceptance order.
 
+A read and a write accepted in the same cycle count as the write first.
 Transactions that touch no common line have no ordering between them beyond
 the per-ID rule.
 
@@ -329,7 +330,9 @@ tier, little-endian (entry bit 7:0 is the byte at the lowest address).
      - SECDED code over bits 119:0
 
 An all-zero entry is a valid codeword for a ZERO page, so a cleared table
-describes an empty memory.
+describes an empty memory. Any change to a cached entry, the referenced bit
+included, makes it dirty, so it is written back when it is evicted or
+flushed.
 
 SECDED code
 ~~~~~~~~~~~
@@ -383,13 +386,20 @@ final inversion) over the ``length`` stored bytes. The block writes streams
 with full 32-byte beats; bytes past ``length`` in the last beat are zero. It
 reads ``ceil(length/32)`` beats and ignores the bytes past ``length``.
 
-The decoder accepts a stream exactly when ``LZ4_decompress_safe`` with an
-output capacity of 4,096 bytes would return 4,096 and the CRC matches. It
-rejects a zero offset, an offset reaching before the start of the page, a
+The decoder accepts a stream when ``LZ4_decompress_safe`` with an output
+capacity of 4,096 bytes would return 4,096 and the CRC matches, with one
+exception: it rejects a zero offset, which liblz4 1.10 accepts. It rejects a zero offset, an offset reaching before the start of the page, a
 literal run or match passing byte 4,096, a read at or past ``length``, a
 violation of the LZ4 end-of-block rules (the last sequence carries literals
 only, the last 5 bytes are literals, and no match starts in the last 12 bytes
 of the page), and a block that ends short of 4,096 bytes.
+
+A job reports the first fault it detects. A corrupted stream can therefore
+show as a format error before its CRC has completed. Lines are returned to
+the host only after the whole stream has arrived and its CRC has matched. A
+stream whose CRC matches but which breaks a format rule later (possible only
+when the stored stream was written wrongly) returns the lines decoded before
+the fault and poisons the rest.
 
 Memory ports
 ------------
@@ -401,7 +411,7 @@ Every near burst is INCR with size 6 (64 bytes) and never crosses 4 KiB.
 Metadata fills read one line and pick the entry out of it, write-backs write
 the entry's 16 bytes with strobes, and host writes carry the strobes of the
 bytes the host wrote. ``near_rready_o`` and ``near_bready_o`` are always high
-after reset. The ID carries the requesting unit in bits 7:6 (0 metadata, 1
+after reset, whenever a near transaction is outstanding. The ID carries the requesting unit in bits 7:6 (0 metadata, 1
 host, 2 allocator, 3 migration) and a unit tag in bits 5:0. Responses may
 return in any order across IDs and must be in order per ID. W beats follow the
 order of their AWs. The block never issues a W beat before its AW has been
@@ -489,7 +499,8 @@ page, code and syndrome, with a count of entries lost while it was full.
      - none
    * - 20
      - CAPACITY
-     - a write waited longer than ``WRITE_WAIT_TIMEOUT`` for a frame
+     - a write waited longer than ``WRITE_WAIT_TIMEOUT`` for a frame (logged
+       with the page of the write)
      - none, the write answers SLVERR
    * - 21
      - RETIRED
