@@ -49,17 +49,28 @@ def candidate_lines(files):
                     continue
                 if SKIP.match(text) or "always_ff" in text or "always_comb" in text:
                     continue
-                if not any(re.search(pattern, text) for pattern, _ in OPERATORS):
+                if mutate(text) is None:
                     continue
                 kind = "control" if CONTROL_WORDS.search(text) else "data"
                 yield path, number, kind, text.rstrip("\n")
 
 
+# A nonblocking assignment's arrow is not a comparison
+ASSIGNMENT = re.compile(r"^(\s*[A-Za-z_][\w.\[\]:+\-' ]*)<=")
+
+
 def mutate(text):
+    protected = 0
+    match = ASSIGNMENT.match(text)
+    if match:
+        protected = match.end()
     for pattern, replacement in OPERATORS:
-        new, count = re.subn(pattern, replacement, text, count=1)
-        if count and new != text:
-            return new
+        for found in re.finditer(pattern, text):
+            if found.start() < protected:
+                continue
+            new = text[:found.start()] + found.expand(replacement) + text[found.end():]
+            if new != text:
+                return new
     return None
 
 
@@ -111,53 +122,55 @@ def draw(args):
         print(f"{row['id']}\t{row['file']}:{row['line']}\t{row['old']}  ->  {row['new']}")
 
 
+def run_one(row, args):
+    work = os.path.join(args.build, f"mutant{row['id']}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    shutil.copytree("rtl", os.path.join(work, "rtl"))
+    shutil.copytree("dv", os.path.join(work, "dv"))
+    shutil.copytree("sw", os.path.join(work, "sw"))
+    shutil.copy("Makefile", work)
+    target = os.path.join(work, row["file"])
+    with open(target) as source:
+        lines = source.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    with open(target, "w") as source:
+        source.writelines(lines)
+    command = next(
+        line.split("|")[2].strip() for line in open("dv/tests.list")
+        if line.strip() and not line.startswith("#") and line.split("|")[0].strip() == row["test"])
+    bench = command.split()[0].replace("{build}/", "").split("/")[0]
+    build = subprocess.run(["make", "-C", work, f"bench-{bench}", "BUILD=build", f"JOBS={args.build_jobs}"],
+                           capture_output=True, text=True)
+    if build.returncode != 0:
+        return row, "does not build"
+    try:
+        result = subprocess.run(command.replace("{build}", "build"), shell=True, cwd=work,
+                                capture_output=True, text=True, timeout=args.timeout)
+        verdict = "killed" if result.returncode != 0 else "SURVIVED"
+    except subprocess.TimeoutExpired:
+        verdict = "wall-clock time-out (no kill)"
+    shutil.rmtree(work, ignore_errors=True)
+    return row, verdict
+
+
 def run(args):
+    from concurrent.futures import ThreadPoolExecutor
     rows = [row for row in read_table() if not args.only or row["id"] in args.only.split(",")]
     if not rows:
         print("no mutant rows")
         return 1
-    killed = survived = broken = 0
-    for row in rows:
-        work = os.path.join(args.build, f"mutant{row['id']}")
-        shutil.rmtree(work, ignore_errors=True)
-        os.makedirs(work)
-        shutil.copytree("rtl", os.path.join(work, "rtl"))
-        shutil.copytree("dv", os.path.join(work, "dv"))
-        shutil.copy("Makefile", work)
-        target = os.path.join(work, row["file"])
-        with open(target) as source:
-            lines = source.readlines()
-        index = int(row["line"]) - 1
-        if lines[index].strip() != row["old"]:
-            print(f"mutant {row['id']}: line changed, row no longer applies")
-            broken += 1
-            continue
-        lines[index] = lines[index].replace(row["old"], row["new"])
-        with open(target, "w") as source:
-            source.writelines(lines)
-        name, status, command = next(
-            [field.strip() for field in line.split("|")]
-            for line in open("dv/tests.list")
-            if line.strip() and not line.startswith("#") and line.split("|")[0].strip() == row["test"])
-        bench = command.split()[0].replace("{build}/", "").split("/")[0]
-        build = subprocess.run(["make", "-C", work, f"bench-{bench}", "BUILD=build"],
-                               capture_output=True, text=True)
-        if build.returncode != 0:
-            print(f"mutant {row['id']}: does not build")
-            broken += 1
-            continue
-        result = subprocess.run(command.replace("{build}", "build"), shell=True, cwd=work,
-                                capture_output=True, text=True, timeout=args.timeout)
-        if result.returncode != 0:
-            killed += 1
-            verdict = "killed"
-        else:
-            survived += 1
-            verdict = "SURVIVED"
-        print(f"mutant {row['id']} ({row['unit']}, {row['kind']}): {verdict} by {row['test']}")
-        shutil.rmtree(work, ignore_errors=True)
-    print(f"mutants: {killed} killed, {survived} survived, {broken} not applicable")
-    return 1 if survived or broken else 0
+    counts = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(lambda row: run_one(row, args), rows):
+            counts[verdict] = counts.get(verdict, 0) + 1
+            print(f"mutant {row['id']} ({row['unit']}, {row['kind']}) {row['file']}:{row['line']}: "
+                  f"{verdict} by {row['test']}", flush=True)
+    print("mutants: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
+    return 0 if set(counts) == {"killed"} else 1
 
 
 def main():
@@ -172,6 +185,8 @@ def main():
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--only", default="")
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--build-jobs", type=int, default=2)
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
