@@ -71,8 +71,10 @@ module fv_near_arb
         assert (src_rsp[source].b_valid == (near_rsp_i.b_valid && near_rsp_i.b.id[7:6] == 2'(source)));
         if (src_rsp[source].r_valid) assert (src_rsp[source].r.id[5:0] == near_rsp_i.r.id[5:0]);
       end
-      assert (near_req.r_ready);
-      assert (near_req.b_ready);
+      if (u_arb.running_q) begin
+        assert (near_req.r_ready);
+        assert (near_req.b_ready);
+      end
     end
   end
 

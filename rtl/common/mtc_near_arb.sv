@@ -1,9 +1,10 @@
 // Near-port arbiter. Metadata traffic wins every channel outright. Host,
 // allocator and demand-job traffic share each address channel round robin,
-// and background migration goes last but is promoted once it has waited
-// BackgroundAge cycles, so a steady host stream cannot stop demotion. W beats
-// follow the order in which AWs were granted, and R and B return by the
-// source field of the ID.
+// and background traffic (migration jobs, allocator prefetch refills) goes
+// last but is promoted once it has waited BackgroundAge cycles, so a steady
+// host stream cannot stop demotion. W beats follow the order in which AWs
+// were granted, and R and B return by the source field of the ID. RREADY and
+// BREADY stay low until the cycle after reset, whatever the sources drive.
 module mtc_near_arb
   import mtc_pkg::*;
 #(
@@ -26,16 +27,21 @@ module mtc_near_arb
   // Address channel requests
   logic [Sources-1:0] ar_request;
   logic [Sources-1:0] aw_request;
-  logic               ar_background;
-  logic               aw_background;
+  logic [3:0]         ar_background;
+  logic [3:0]         aw_background;
+  logic               running_q;
 
   for (genvar source = 0; source < Sources; source++) begin : g_requests
-    assign ar_request[source] = src_req_i[source].ar_valid;
-    assign aw_request[source] = src_req_i[source].aw_valid;
+    assign ar_request[source]    = src_req_i[source].ar_valid;
+    assign aw_request[source]    = src_req_i[source].aw_valid;
+    assign ar_background[source] = src_req_i[source].ar_background && (source != NearSrcMeta);
+    assign aw_background[source] = src_req_i[source].aw_background && (source != NearSrcMeta);
   end
 
-  assign ar_background = src_req_i[NearSrcMig].ar_background;
-  assign aw_background = src_req_i[NearSrcMig].aw_background;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
 
   logic                write_order_full;
   logic                write_order_empty;
@@ -123,8 +129,8 @@ module mtc_near_arb
     near_req_o.w_valid  = w_source_valid && src_req_i[w_source].w_valid;
     near_req_o.w        = src_req_i[w_source].w;
 
-    near_req_o.r_ready  = src_req_i[near_rsp_i.r.id[NearIdW-1-:NearSrcW]].r_ready;
-    near_req_o.b_ready  = src_req_i[near_rsp_i.b.id[NearIdW-1-:NearSrcW]].b_ready;
+    near_req_o.r_ready  = running_q && src_req_i[near_rsp_i.r.id[NearIdW-1-:NearSrcW]].r_ready;
+    near_req_o.b_ready  = running_q && src_req_i[near_rsp_i.b.id[NearIdW-1-:NearSrcW]].b_ready;
   end
 
   // Source side
