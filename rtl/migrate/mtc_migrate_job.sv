@@ -1,8 +1,9 @@
 // Sequencer of one job slot. A job is created by the metadata unit's lock
-// table (job_start_i), gathers its resources one at a time, drives the shared
-// datapath through ctl_o and ends with its metadata commit, its frees, its
-// error reports and the unlock. The watchdog runs from the time the job holds
-// a stream buffer, the compressor or its own frame writes.
+// table (job_start_i), gathers its resources (a demand read asks for its frame
+// and its stream buffer together), drives the shared datapath through ctl_o
+// and ends with its metadata commit, its frees, its error reports and the
+// unlock. The watchdog runs from the time the job holds a stream buffer, the
+// compressor or its own frame writes.
 module mtc_migrate_job
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
@@ -573,6 +574,13 @@ module mtc_migrate_job
 
   assign events_o = events;
 
+  // A demand read decodes whether or not it gets a frame, so it asks for its
+  // stream buffer while the frame pop is still out. The pop always answers,
+  // so the buffer is never held waiting for a frame to be freed.
+  logic frame_pending;
+
+  assign frame_pending = (state_q == StAllocFrame) || (state_q == StAllocFrameWait);
+
   // Control of the shared datapath
   always_comb begin
     ctl_o = '0;
@@ -582,7 +590,8 @@ module mtc_migrate_job
     ctl_o.page = page_q;
     ctl_o.frame = frame_q;
     ctl_o.frame_valid = frame_valid_q && (state_q != StIdle);
-    ctl_o.decode_req = (state_q == StDecode);
+    ctl_o.frame_pending = frame_pending;
+    ctl_o.decode_req = (state_q == StDecode) || (frame_pending && kind_q == JobPromoteRead);
     ctl_o.serve = serve_q;
     ctl_o.far_sector = old_q.sector;
     ctl_o.far_length = (kind_q == JobDemote) ? length_q : old_q.length;

@@ -37,6 +37,7 @@ package mtc_migrate_pkg;
     logic [PageW-1:0]      page;
     logic [FrameW-1:0]     frame;
     logic                  frame_valid;
+    logic                  frame_pending;
     logic                  decode_req;
     logic                  serve;
     logic [SectorW-1:0]    far_sector;

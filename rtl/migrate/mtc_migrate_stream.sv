@@ -63,7 +63,6 @@ module mtc_migrate_stream
   logic          [         JobW-1:0]                 background_pointer_q;
   stream_setup_t                                     setup_q;
   logic          [         JobW-1:0]                 setup_job_q;
-  logic          [         Jobs-1:0]                 far_read_start_q;
   logic                                              abort_q;
   fwd_line_t                                         fwd_q;
   logic                                              ready_q;
@@ -186,8 +185,13 @@ module mtc_migrate_stream
   logic [LineEntryW-1:0] line_entry;
   logic                  head_serves;
 
+  logic                  head_pending;
+
+  // Lines of a demand read wait until its frame pop has answered, which
+  // decides whether they go to the new frame or are dropped for a serve
   assign head_serves  = !decode_queue_empty && ctl_i[decode_head].serve;
-  assign line_ready_o = ready_q && (head_serves || !line_fifo_full);
+  assign head_pending = !decode_queue_empty && ctl_i[decode_head].frame_pending;
+  assign line_ready_o = ready_q && !head_pending && (head_serves || !line_fifo_full);
   assign line_push    = line_i.valid && line_ready_o && !head_serves;
 
   mtc_fifo #(
@@ -279,32 +283,29 @@ module mtc_migrate_stream
       background_pointer_q <= '0;
       setup_q              <= '0;
       setup_job_q          <= '0;
-      far_read_start_q     <= '0;
       abort_q              <= 1'b0;
       charge_q             <= 1'b0;
       charge_bytes_q       <= '0;
       preempt_event_q      <= 1'b0;
     end else begin
-      setup_q          <= '0;
-      far_read_start_q <= '0;
-      charge_q         <= 1'b0;
-      preempt_event_q  <= preempt;
-      abort_q          <= abort_now;
+      setup_q         <= '0;
+      charge_q        <= 1'b0;
+      preempt_event_q <= preempt;
+      abort_q         <= abort_now;
 
       // grant
       if (grant) begin
-        owner_valid_q[free_buffer]  <= 1'b1;
-        owner_job_q[free_buffer]    <= grant_job;
-        has_buffer_q[grant_job]     <= 1'b1;
-        buffer_q[grant_job]         <= free_buffer;
-        started_q[grant_job]        <= 1'b0;
-        aborted_q[grant_job]        <= 1'b0;
-        setup_q.valid               <= 1'b1;
-        setup_job_q                 <= grant_job;
-        setup_q.buffer              <= free_buffer;
-        setup_q.length              <= ctl_i[grant_job].far_length;
-        setup_q.crc                 <= ctl_i[grant_job].far_crc;
-        far_read_start_q[grant_job] <= 1'b1;
+        owner_valid_q[free_buffer] <= 1'b1;
+        owner_job_q[free_buffer]   <= grant_job;
+        has_buffer_q[grant_job]    <= 1'b1;
+        buffer_q[grant_job]        <= free_buffer;
+        started_q[grant_job]       <= 1'b0;
+        aborted_q[grant_job]       <= 1'b0;
+        setup_q.valid              <= 1'b1;
+        setup_job_q                <= grant_job;
+        setup_q.buffer             <= free_buffer;
+        setup_q.length             <= ctl_i[grant_job].far_length;
+        setup_q.crc                <= ctl_i[grant_job].far_crc;
         if (demand_pick[JobW]) begin
           demand_pointer_q <= grant_job + 1'b1;
         end else begin
@@ -358,23 +359,30 @@ module mtc_migrate_stream
   end
 
   // A job hears of its finished decode only once its last line has reached
-  // the near writer, where it is counted as an outstanding write
+  // the near writer, where it is counted as an outstanding write, and once
+  // it knows whether it has a frame
   always_comb begin
     for (int j = 0; j < Jobs; j++) begin
-      done_o[j] = done_pending_q[j] && (lines_queued_q[j] == '0);
+      done_o[j] = done_pending_q[j] && (lines_queued_q[j] == '0) && !ctl_i[j].frame_pending;
     end
   end
 
-  assign code_o           = done_code_q;
-  assign preempted_o      = preempted_q;
-  assign holds_o          = has_buffer_q;
-  assign buffer_o         = buffer_q;
-  assign far_read_start_o = far_read_start_q;
-  assign setup_o          = setup_q;
-  assign abort_o          = abort_q;
-  assign charge_o         = charge_q;
-  assign charge_bytes_o   = charge_bytes_q;
-  assign preempt_event_o  = preempt_event_q;
+  assign code_o          = done_code_q;
+  assign preempted_o     = preempted_q;
+  assign holds_o         = has_buffer_q;
+  assign buffer_o        = buffer_q;
+
+  assign setup_o         = setup_q;
+  assign abort_o         = abort_q;
+  assign charge_o        = charge_q;
+  assign charge_bytes_o  = charge_bytes_q;
+  assign preempt_event_o = preempt_event_q;
+
+  // The far port plans its reads in the grant cycle, a cycle ahead of setup
+  always_comb begin
+    far_read_start_o = '0;
+    if (grant) far_read_start_o[grant_job] = 1'b1;
+  end
 
   // Forward mux
   always_ff @(posedge clk_i or negedge rst_ni) begin

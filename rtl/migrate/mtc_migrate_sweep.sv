@@ -18,88 +18,150 @@ module mtc_migrate_sweep
 );
   `include "mtc_assert.svh"
 
-  localparam int unsigned MaxRetries = 3;
+  localparam int unsigned MissSlots = 4;
+  localparam int unsigned MissSlotW = $clog2(MissSlots);
 
   typedef enum logic [2:0] {
     SwWait,
     SwPeek,
     SwPeekWait,
-    SwRetry,
     SwLock,
     SwLockWait
   } sweep_state_e;
 
-  sweep_state_e              state_q;
-  logic          [PageW-1:0] hand_q;
-  logic          [     15:0] interval_q;
-  logic          [      1:0] retries_q;
-  logic                      enabled_q;
-  page_state_e               expect_q;
-  retry_reason_e             reason_q;
-  logic                      fill_seen_q;
-  logic                      any_seen_q;
-  job_kind_e                 kind_q;
+  sweep_state_e                            state_q;
+  logic         [    PageW-1:0]            hand_q;
+  logic         [    PageW-1:0]            page_q;
+  logic                                    revisiting_q;
+  logic         [         15:0]            interval_q;
+  logic                                    enabled_q;
+  page_state_e                             expect_q;
+  job_kind_e                               kind_q;
+  logic         [MissSlots-1:0]            miss_valid_q;
+  logic         [MissSlots-1:0]            miss_filled_q;
+  logic         [MissSlots-1:0][PageW-1:0] miss_page_q;
+  logic         [MissSlots-1:0][     15:0] miss_timer_q;
 
-  logic                      running;
-  logic                      demote;
-  logic                      promote;
-  logic          [  PageW:0] next_hand;
-  meta_fields_t              seen;
+  logic                                    running;
+  logic                                    demote;
+  logic                                    promote;
+  logic         [      PageW:0]            next_hand;
+  logic         [    PageW-1:0]            hand_wrapped;
+  logic                                    missed;
+  logic                                    step;
+  logic                                    revisit_found;
+  logic         [MissSlotW-1:0]            revisit_slot;
+  logic                                    miss_full;
+  logic         [MissSlotW-1:0]            free_slot;
+  meta_fields_t                            seen;
 
   assign running = cfg_i.enable && cfg_i.migrate_enable && (cfg_i.page_count != 0);
   assign seen = meta_rsp_i.fields;
   assign next_hand = {1'b0, hand_q} + 1'b1;
+  assign hand_wrapped = (PageCountW'(hand_q) >= cfg_i.page_count) ? '0 : hand_q;
 
   assign demote  = (seen.state == PageNear) && !seen.referenced && !seen.incompressible &&
                    (free_frames_i < cfg_i.low_watermark);
   assign promote = (seen.state == PageFar) && seen.referenced &&
                    (free_frames_i > cfg_i.high_watermark);
 
-  // Wake-ups seen since the peek was issued
-  logic any_wake;
+  // Missed peeks do not hold up the hand, because on a cold table a turn
+  // would take one fill latency per page. Up to four missed pages are kept
+  // and looked at again once their fill is in. While all four wait, the hand
+  // stops, so the sweep never holds more than four fills.
+  always_comb begin
+    revisit_found = 1'b0;
+    revisit_slot  = '0;
+    free_slot     = '0;
+    for (int i = MissSlots - 1; i >= 0; i--) begin
+      if (miss_valid_q[i] && (miss_filled_q[i] || miss_timer_q[i] >= cfg_i.retry_backstop)) begin
+        revisit_found = 1'b1;
+        revisit_slot  = MissSlotW'(i);
+      end
+      if (!miss_valid_q[i]) free_slot = MissSlotW'(i);
+    end
+  end
 
-  assign any_wake = meta_wake_i.fill_valid || meta_wake_i.mshr_free || meta_wake_i.set_valid ||
-                    meta_wake_i.unlock_valid || meta_wake_i.frame_free;
+  assign miss_full = &miss_valid_q;
+  assign missed = (state_q == SwPeekWait) && meta_rsp_i.valid &&
+                  (meta_rsp_i.status == MetaStatRetry) && (meta_rsp_i.reason == RetryMiss) &&
+                  !revisiting_q;
+  assign step = (state_q == SwWait) && running && enabled_q &&
+                (interval_q >= cfg_i.sweep_interval) && (revisit_found || !miss_full);
+
+  // A fill that lands while the peek's answer is still on its way counts
+  logic peek_filled_q;
+  logic fill_of_page;
+
+  assign fill_of_page = meta_wake_i.fill_valid && (meta_wake_i.fill_page == page_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) peek_filled_q <= 1'b0;
+    else if (state_q != SwPeek && state_q != SwPeekWait) peek_filled_q <= 1'b0;
+    else if (fill_of_page) peek_filled_q <= 1'b1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_seen_q <= 1'b0;
-      any_seen_q  <= 1'b0;
-    end else if (state_q == SwPeek) begin
-      fill_seen_q <= 1'b0;
-      any_seen_q  <= 1'b0;
+      miss_valid_q  <= '0;
+      miss_filled_q <= '0;
+      miss_page_q   <= '0;
+      miss_timer_q  <= '0;
+    end else if (!running) begin
+      miss_valid_q <= '0;
     end else begin
-      if (meta_wake_i.fill_valid && meta_wake_i.fill_page == hand_q) fill_seen_q <= 1'b1;
-      if (any_wake) any_seen_q <= 1'b1;
+      for (int i = 0; i < MissSlots; i++) begin
+        if (meta_wake_i.fill_valid && meta_wake_i.fill_page == miss_page_q[i]) begin
+          miss_filled_q[i] <= 1'b1;
+        end
+        if (miss_timer_q[i] != '1) miss_timer_q[i] <= miss_timer_q[i] + 1'b1;
+      end
+
+      if (step && revisit_found) miss_valid_q[revisit_slot] <= 1'b0;
+
+      if (missed) begin
+        miss_valid_q[free_slot]  <= 1'b1;
+        miss_filled_q[free_slot] <= peek_filled_q || fill_of_page;
+        miss_page_q[free_slot]   <= page_q;
+        miss_timer_q[free_slot]  <= '0;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reason_q   <= RetryMiss;
-      state_q    <= SwWait;
-      hand_q     <= '0;
-      interval_q <= '0;
-      retries_q  <= '0;
-      enabled_q  <= 1'b0;
-      expect_q   <= PageNear;
-      kind_q     <= JobDemote;
+      state_q      <= SwWait;
+      hand_q       <= '0;
+      page_q       <= '0;
+      revisiting_q <= 1'b0;
+      interval_q   <= '0;
+      enabled_q    <= 1'b0;
+      expect_q     <= PageNear;
+      kind_q       <= JobDemote;
     end else begin
       enabled_q <= running;
+
+      // The interval runs from one step to the next, across the answer wait
+      if (state_q != SwWait && interval_q != '1) interval_q <= interval_q + 1'b1;
 
       unique case (state_q)
         SwWait: begin
           if (running && !enabled_q) begin
             hand_q     <= cfg_i.sweep_start;
             interval_q <= '0;
-          end else if (running) begin
-            if (interval_q >= cfg_i.sweep_interval) begin
-              interval_q <= '0;
-              if (PageCountW'(hand_q) >= cfg_i.page_count) hand_q <= '0;
-              state_q <= SwPeek;
+          end else if (step) begin
+            interval_q <= '0;
+            state_q    <= SwPeek;
+            if (revisit_found) begin
+              page_q       <= miss_page_q[revisit_slot];
+              revisiting_q <= 1'b1;
             end else begin
-              interval_q <= interval_q + 1'b1;
+              hand_q       <= hand_wrapped;
+              page_q       <= hand_wrapped;
+              revisiting_q <= 1'b0;
             end
+          end else if (running && interval_q != '1) begin
+            interval_q <= interval_q + 1'b1;
           end
         end
 
@@ -109,31 +171,17 @@ module mtc_migrate_sweep
 
         SwPeekWait: begin
           if (meta_rsp_i.valid) begin
-            // A retried peek waits for its wake-up, so a cold entry is
-            // looked at once its fill is in rather than skipped
-            if (meta_rsp_i.status == MetaStatRetry && retries_q != 2'(MaxRetries)) begin
-              retries_q  <= retries_q + 1'b1;
-              reason_q   <= meta_rsp_i.reason;
-              interval_q <= '0;
-              state_q    <= SwRetry;
-            end else if (meta_rsp_i.status == MetaStatOk && running && !background_full_i &&
-                         (demote || promote)) begin
+            if (meta_rsp_i.status == MetaStatOk && running && !background_full_i &&
+                (demote || promote)) begin
               expect_q <= seen.state;
               kind_q   <= demote ? JobDemote : JobPromoteBg;
               state_q  <= SwLock;
             end else begin
               state_q <= SwWait;
-              retries_q <= '0;
-              hand_q    <= (next_hand >= cfg_i.page_count) ? '0 : next_hand[PageW-1:0];
+              if (!revisiting_q) begin
+                hand_q <= (next_hand >= cfg_i.page_count) ? '0 : next_hand[PageW-1:0];
+              end
             end
-          end
-        end
-
-        SwRetry: begin
-          interval_q <= interval_q + 1'b1;
-          if (((reason_q == RetryMiss) ? fill_seen_q : any_seen_q) ||
-              (interval_q >= cfg_i.retry_backstop)) begin
-            state_q <= SwPeek;
           end
         end
 
@@ -143,9 +191,10 @@ module mtc_migrate_sweep
 
         SwLockWait: begin
           if (meta_rsp_i.valid) begin
-            state_q   <= SwWait;
-            retries_q <= '0;
-            hand_q    <= (next_hand >= cfg_i.page_count) ? '0 : next_hand[PageW-1:0];
+            state_q <= SwWait;
+            if (!revisiting_q) begin
+              hand_q <= (next_hand >= cfg_i.page_count) ? '0 : next_hand[PageW-1:0];
+            end
           end
         end
 
@@ -158,7 +207,7 @@ module mtc_migrate_sweep
     meta_req_o              = '0;
     meta_req_o.valid        = (state_q == SwPeek) || (state_q == SwLock);
     meta_req_o.op           = (state_q == SwLock) ? MetaLockSweep : MetaSweepPeek;
-    meta_req_o.page         = hand_q;
+    meta_req_o.page         = page_q;
     meta_req_o.tag          = MetaTagSweep;
     meta_req_o.expect_state = expect_q;
     meta_req_o.job_kind     = kind_q;
@@ -166,7 +215,8 @@ module mtc_migrate_sweep
 
   `MTC_ASSERT(SweepAnswerExpected, meta_rsp_i.valid |-> state_q inside {SwPeekWait, SwLockWait},
               clk_i, rst_ni)
-  `MTC_ASSERT(HandInRange, state_q == SwPeek |-> PageCountW'(hand_q) < cfg_i.page_count, clk_i,
+  `MTC_ASSERT(MissSlotFree, missed |-> !miss_full, clk_i, rst_ni)
+  `MTC_ASSERT(PageInRange, state_q == SwPeek |-> PageCountW'(page_q) < cfg_i.page_count, clk_i,
               rst_ni)
 
   logic unused;

@@ -121,7 +121,12 @@ module tb_migrate;
   );
 
   int wake_pages[$];
-  int wake_due  [$];
+  int wake_due[$];
+
+  // Sweep progress past missed peeks
+  logic missed_pages[int];
+  int peeks_past_miss = 0;
+  int peeks_after_fill = 0;
 
   always @(posedge clk) begin
     meta_wake <= '0;
@@ -176,11 +181,19 @@ module tb_migrate;
       unique case (meta_req.op)
         MetaSweepPeek: begin
           peeked[meta_req.page] = pages[meta_req.page];
+          if (wake_pages.size() != 0 && !(int'(meta_req.page) inside {wake_pages})) begin
+            peeks_past_miss++;
+          end
+          if (missed_pages.exists(int'(meta_req.page))) begin
+            missed_pages.delete(int'(meta_req.page));
+            if (!(int'(meta_req.page) inside {wake_pages})) peeks_after_fill++;
+          end
           // some peeks miss, and the fill wakes the sweep a little later
           if ($urandom_range(99) < 30) begin
             answer.status = MetaStatRetry;
             answer.reason = RetryMiss;
             wake_pages.push_back(int'(meta_req.page));
+            missed_pages[int'(meta_req.page)] = 1'b1;
             wake_due.push_back(cycle + 20 + $urandom_range(20));
           end else if (pages[meta_req.page].state == PageNear) begin
             pages[meta_req.page].referenced = 1'b0;
@@ -313,13 +326,15 @@ module tb_migrate;
   // ---------------------------------------------------------------------------
   // Allocator model
   // ---------------------------------------------------------------------------
-  int         frame_pool         [         $];
-  int         slot_next          [NumClasses];
-  logic       frame_free_map     [    Frames];
-  alloc_rsp_t alloc_queue        [         $];
-  int         alloc_due          [         $];
-  int         frees_of_class     [NumClasses];
+  int         frame_pool              [         $];
+  int         slot_next               [NumClasses];
+  logic       frame_free_map          [    Frames];
+  alloc_rsp_t alloc_queue             [         $];
+  int         alloc_due               [         $];
+  int         frees_of_class          [NumClasses];
   logic       slots_empty = 1'b0;
+  int         alloc_delay = 0;
+  int         alloc_answer_cycle = -1;
 
   assign free_frames = FrameCountW'(frame_pool.size());
 
@@ -348,9 +363,10 @@ module tb_migrate;
         slot_next[alloc_req.size_class] += int'(alloc_req.size_class);
       end
       alloc_queue.push_back(answer);
-      alloc_due.push_back(cycle + 1 + $urandom_range(2));
+      alloc_due.push_back(cycle + 1 + $urandom_range(2) + alloc_delay);
     end
     if (alloc_queue.size() != 0 && alloc_due[0] <= cycle) begin
+      alloc_answer_cycle = cycle;
       alloc_rsp <= alloc_queue.pop_front();
       void'(alloc_due.pop_front());
     end
@@ -481,6 +497,8 @@ module tb_migrate;
     near_rsp.w_ready <= (near_aw_queue.size() != 0) && ($urandom_range(99) < 70);
   end
 
+  int far_ar_cycle = -1;
+
   always @(posedge clk) begin
     far_rsp.ar_ready <= ($urandom_range(99) < 70);
     far_rsp.aw_ready <= ($urandom_range(99) < 70);
@@ -488,6 +506,7 @@ module tb_migrate;
     far_rsp.b_valid  <= 1'b0;
     if (rst_n) begin
       if (far_req.ar_valid && far_rsp.ar_ready) begin
+        if (far_ar_cycle < 0) far_ar_cycle = cycle;
         check("far AR inside 4 KiB",
               (longint'(far_req.ar.addr) % 4096) + 32 * (longint'(far_req.ar.len) + 1) <= 4096);
         for (int beat = 0; beat <= int'(far_req.ar.len); beat++) begin
@@ -917,6 +936,43 @@ module tb_migrate;
     frame_pool = saved;
   endtask
 
+  // A slow frame pop: the far reads of a demand read go out while the pop is
+  // still unanswered, and its lines wait for the answer
+  task automatic test_slow_frame_pop();
+    int saved[$];
+    alloc_delay = 150;
+    make_far(18, 32'h1818_0001, 1000 + 8 * 16, 1500);
+    fwd_seed[12] = 32'h1818_0001;
+    far_ar_cycle = -1;
+    alloc_answer_cycle = -1;
+    demand(JobPromoteRead, 18, 12, 60, 63);
+    wait_unlocks(18, 1);
+    settle();
+    check("slow pop: far reads before the frame answer",
+          far_ar_cycle >= 0 && alloc_answer_cycle >= 0 && far_ar_cycle < alloc_answer_cycle);
+    check("slow pop: NEAR", pages[18].state == PageNear);
+    check("slow pop: frame written", frame_holds(int'(pages[18].frame), 32'h1818_0001));
+    check("slow pop: four lines forwarded", fwd_count[12] == 4 && fwd_poison[12] == 0);
+
+    // and with no frame to give, the same read is served
+    saved = frame_pool;
+    frame_pool = {};
+    make_far(19, 32'h1919_0001, 1000 + 8 * 17, 900);
+    pages[19].referenced = 1'b0;
+    fwd_seed[13] = 32'h1919_0001;
+    far_ar_cycle = -1;
+    alloc_answer_cycle = -1;
+    demand(JobPromoteRead, 19, 13, 0, 63);
+    wait_unlocks(19, 1);
+    settle();
+    check("slow pop serve: far reads before the frame answer",
+          far_ar_cycle >= 0 && alloc_answer_cycle >= 0 && far_ar_cycle < alloc_answer_cycle);
+    check("slow pop serve: page stays FAR", pages[19].state == PageFar && setrefs[19] == 1);
+    check("slow pop serve: every line forwarded", fwd_count[13] == 64 && fwd_poison[13] == 0);
+    frame_pool  = saved;
+    alloc_delay = 0;
+  endtask
+
   task automatic test_far_slverr();
     int frames_before;
     make_far(6, 32'h6666_0001, 1000 + 8 * 11, 900);
@@ -1021,6 +1077,10 @@ module tb_migrate;
     check("demotion: frames of the FAR and ZERO pages freed",
           frame_free_map[21] && frame_free_map[22] && !frame_free_map[23]);
     check("demotion: events", event_demotion == 1 && event_zero == 1 && event_incompressible == 1);
+    $display("sweep: %0d peeks past a missed page, %0d after a fill", peeks_past_miss,
+             peeks_after_fill);
+    check("sweep: the hand moves on while fills are out", peeks_past_miss >= 20);
+    check("sweep: a missed page is peeked again after its fill", peeks_after_fill > 0);
 
     // and back: the sweep promotes a referenced FAR page while frames are plentiful
     pages[20].referenced = 1'b1;
@@ -1312,6 +1372,7 @@ module tb_migrate;
     test_far_crossing();
     test_zero_fill();
     test_serve();
+    test_slow_frame_pop();
     test_far_slverr();
     test_crc_error();
     test_near_write_error();
