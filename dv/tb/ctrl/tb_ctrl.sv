@@ -298,6 +298,24 @@ module tb_ctrl;
     expect_read(RegFrameCount, 32'h03FF_FFFF, "FRAME_COUNT kept while enabled");
     apb_write(class_count_reg(3), 32'd7, 1);
     apb_write(RegRingBaseHi, 32'd7, 1);
+    // every layout register refuses a write while enabled and keeps its value
+    begin
+      logic [11:0] layout_regs[$];
+      logic [31:0] value_before;
+      logic [31:0] value_after;
+      layout_regs = '{RegPageCount, RegTableBaseLo, RegTableBaseHi, RegFrameBaseLo, RegFrameBaseHi,
+                      RegRingBaseLo, RegRingBaseHi, RegBitmapBaseLo, RegBitmapBaseHi, RegFrameCount};
+      for (int size_class = 1; size_class < 8; size_class++) begin
+        layout_regs.push_back(12'(class_base_reg(size_class)));
+        layout_regs.push_back(12'(class_count_reg(size_class)));
+      end
+      foreach (layout_regs[index]) begin
+        apb_read(layout_regs[index], value_before, 0);
+        apb_write(layout_regs[index], ~value_before, 1);
+        apb_read(layout_regs[index], value_after, 0);
+        check(value_after == value_before, $sformatf("layout register %h kept while enabled", layout_regs[index]));
+      end
+    end
     apb_write(RegHighWatermark, 32'd99);
     expect_read(RegHighWatermark, 32'd99, "HIGH_WATERMARK while enabled");
     check(cfg.high_watermark == 26'd99, "high_watermark on cfg");
@@ -423,7 +441,7 @@ module tb_ctrl;
   task automatic test_commands();
     logic [31:0] status;
 
-    // quarantine with two retries, re-sent after the backstop interval
+    // quarantine with two retries, re-sent value_after the backstop interval
     apb_write(RegRetryBackstop, 32'd40);
     apb_write(RegIrqEnable, 32'h800);
     apb_write(RegCmdPage, 32'h0123_4567);

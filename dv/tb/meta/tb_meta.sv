@@ -1405,6 +1405,16 @@ module tb_meta;
     $display("random: host retries miss %0d, mshr full %0d, set busy %0d, locked %0d, no lock %0d, pinned %0d, no frame %0d",
              retry_count[RetryMiss], retry_count[RetryMshrFull], retry_count[RetrySetBusy], retry_count[RetryLocked],
              retry_count[RetryNoLock], retry_count[RetrySetPinned], retry_count[RetryNoFrame]);
+
+    // Progress: a unit that answers everything with a retry must not pass
+    begin
+      int retries;
+      retries = 0;
+      foreach (retry_count[reason]) retries += retry_count[reason];
+      expect_true(near_ar_count > 0, "fills reached the near tier");
+      expect_true(job_log.size() > 0, "lookups started jobs");
+      expect_true(answered[0] - retries >= answered[0] / 2, "most host lookups completed");
+    end
   endtask
 
   // ---------------------------------------------------------------------------
