@@ -151,6 +151,8 @@ def run_one(row, args):
         result = subprocess.run(command.replace("{build}", "build"), shell=True, cwd=work,
                                 capture_output=True, text=True, timeout=args.timeout)
         verdict = "killed" if result.returncode != 0 else "SURVIVED"
+        with open(os.path.join(args.build, f"mutant{row['id']}.log"), "w") as log:
+            log.write(result.stdout + result.stderr)
     except subprocess.TimeoutExpired:
         verdict = "wall-clock time-out (no kill)"
     shutil.rmtree(work, ignore_errors=True)
