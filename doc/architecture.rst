@@ -107,8 +107,13 @@ idle, which includes having no memory response still owed to it.
 Jobs
 ----
 
-A demand promotion pops a frame, waits for a stream buffer, reads
-``ceil(length/32)`` far beats into it and starts the decoder. The decoder
+A demand read asks for a frame and a stream buffer in the same cycle. The
+frame pop always answers at once (with a slot or with none), so a job never
+holds a stream buffer while it waits for a frame to be freed. As soon as the
+buffer is held the job reads ``ceil(length/32)`` far beats into it and starts
+the decoder, and the decoded lines wait for the pop's answer, which decides
+between a promotion and a serve. Write promotions, zero fills and background
+jobs take their frame first. The decoder
 writes every line to the new frame through the engine and forwards the lines
 a waiting read needs straight into the tracker's reserved slots, once the
 stream's CRC has checked. After every frame write has its B the engine
@@ -121,6 +126,10 @@ then makes one conditional commit. If a host write set the lock's abort flag
 in the meantime nothing is committed. Otherwise the page becomes ZERO, stays
 NEAR as incompressible, or is written to a freshly allocated far slot and
 becomes FAR once every far write has its B.
+
+The CLOCK sweep does not wait for a missed entry. The peek starts the fill,
+the hand moves on, and up to four missed pages are peeked again once their
+fills arrive. The hand stops only while four such pages wait.
 
 Freed frames and slots go through one delayed path in the migration engine.
 A frame returns to the allocator only after every write to it has its B and
