@@ -101,6 +101,8 @@ module tb_alloc;
 
   int r_pick = -1;
   int b_pick = -1;
+  int read_errors_sent = 0;
+  int write_errors_sent = 0;
 
   always @(negedge clk) begin
     near_rsp = '0;
@@ -131,6 +133,8 @@ module tb_alloc;
       if (cycle > reset_cycle + 1) check(near_req.r_ready && near_req.b_ready, "R and B ready held high");
       if (near_rsp.r_valid) reads.delete(r_pick);
       if (near_rsp.b_valid) responses.delete(b_pick);
+      if (near_rsp.r_valid && near_rsp.r.resp != RespOkay) read_errors_sent++;
+      if (near_rsp.b_valid && near_rsp.b.resp != RespOkay) write_errors_sent++;
       if ((near_req.ar_valid && near_rsp.ar_ready) || (near_req.aw_valid && near_rsp.aw_ready)) begin
         near_requests++;
       end
@@ -652,8 +656,15 @@ module tb_alloc;
     error_percent = 5;
     ready_percent = 70;
     max_latency = 30;
+    read_errors_sent = 0;
+    write_errors_sent = 0;
     test_random_traffic(1500);
+    settle(200);
     check(reports.size() > 0, "near errors reported");
+    check(read_errors_sent > 0 && write_errors_sent > 0, "read and write errors both injected");
+    check(reports.size() == read_errors_sent + write_errors_sent,
+          $sformatf("%0d reports for %0d read and %0d write errors", reports.size(), read_errors_sent,
+                    write_errors_sent));
     foreach (reports[index]) begin
       check(reports[index].code == ErrNearSlverr, $sformatf("report %s under near errors",
                                                             reports[index].code.name()));
