@@ -82,3 +82,9 @@ coverage:
 # Deliberate one-line faults from dv/mutants.tsv, each on a copy of the RTL
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD)/mutants
+
+# Equivalence of mutants that cannot change behaviour, proved with SAT
+equivalence:
+	TMPDIR=/tmp yosys -q -p "read_slang dv/formal/eq_alloc_divide_step.sv --top eq_alloc_divide_step; \
+	  prep -top eq_alloc_divide_step; chformal -lower; sat -prove-asserts -verify"
+	@echo "equivalence eq_alloc_divide_step: PASS"

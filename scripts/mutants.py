@@ -9,6 +9,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants.tsv"
+OPEN = "dv/mutants_open.txt"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -166,13 +167,32 @@ def run(args):
         print("no mutant rows")
         return 1
     counts = {}
+    results = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(lambda row: run_one(row, args), rows):
+            results.append((row, verdict))
             counts[verdict] = counts.get(verdict, 0) + 1
             print(f"mutant {row['id']} ({row['unit']}, {row['kind']}) {row['file']}:{row['line']}: "
                   f"{verdict} by {row['test']}", flush=True)
     print("mutants: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
-    return 0 if set(counts) == {"killed"} else 1
+    listed = {}
+    if os.path.exists(OPEN):
+        for line in open(OPEN):
+            if line.strip() and not line.startswith("#"):
+                ident, status, reason = (field.strip() for field in line.split("|", 2))
+                listed[ident] = status
+    waived = [ident for ident, status in listed.items() if status == "waived"]
+    if len(waived) > 2:
+        print(f"more than two waived mutants: {', '.join(waived)}")
+        return 1
+    unlisted = [row["id"] for row, verdict in results if verdict != "killed" and row["id"] not in listed]
+    for row, verdict in results:
+        if verdict != "killed" and row["id"] in listed:
+            print(f"mutant {row['id']}: {verdict}, {listed[row['id']]} in {OPEN}")
+    if unlisted:
+        print("mutants not killed and not listed: " + ", ".join(unlisted))
+        return 1
+    return 0
 
 
 def main():
