@@ -152,6 +152,7 @@ Bench::Bench(VerilatedContext* context_in, const Plusargs& args_in)
   near.trace = args.has("trace_near");
   far.trace = args.has("trace_far");
   model.allow_any_poison = args.has("allow_poison");
+  check_bitmap = args.has("audit_bitmap");
   unsigned near_latency = unsigned(args.num("near_latency", 60));
   unsigned far_latency = unsigned(args.num("far_latency", 60));
   unsigned jitter = unsigned(args.num("jitter", 20));
@@ -375,6 +376,7 @@ uint32_t Bench::preload_near(uint64_t page, std::shared_ptr<PageBytes> content) 
   fields.frame = frame;
   write_entry(page, fields);
   model.set_content(page, content);
+  model.page(page).preloaded_near = true;
   return frame;
 }
 
@@ -450,6 +452,7 @@ void Bench::program_layout() {
 void Bench::enable(bool on, bool migrate) {
   apb_write(MTC_CTRL, (on ? MTC_CTRL_ENABLE : 0) | (migrate ? MTC_CTRL_MIGRATE_ENABLE : 0));
   model.enabled = on;
+  if (on && migrate) model.sweep_ran = true;
 }
 
 std::vector<uint32_t> Bench::read_counters() {
@@ -485,11 +488,13 @@ void Bench::audit(bool flush) {
   const Layout& l = model.layout;
   std::map<uint64_t, uint64_t> frame_owner, sector_owner;
   unsigned counts[4] = {};
+  bool owners_known = true;
   for (uint64_t page = 0; page < l.page_count; page++) {
     SecdedResult decoded = secded_decode(read_raw_entry(page));
     bool risky = model.known(page) && (model.page(page).may_error || model.page(page).quarantined_since != ~0ULL);
     if (decoded.kind != SecdedResult::kClean) {
       TB_CHECK(risky, "audit: page %#llx entry has syndrome %#x", (unsigned long long)page, decoded.syndrome);
+      owners_known = false;
       continue;
     }
     EntryFields f = unpack_fields(decoded.corrected);
@@ -497,6 +502,8 @@ void Bench::audit(bool flush) {
     TB_CHECK(f.reserved == 0, "audit: page %#llx reserved bits %#x", (unsigned long long)page, f.reserved);
     if (f.state == kQuarantined) {
       TB_CHECK(risky, "audit: page %#llx is QUARANTINED without a reason", (unsigned long long)page);
+      TB_CHECK(!model.page(page).location_cleared || !f.incompressible,
+               "audit: page %#llx is QUARANTINED with a frame it must not keep", (unsigned long long)page);
       continue;
     }
     PageBytes expected = model.page_value(page);
@@ -531,12 +538,41 @@ void Bench::audit(bool flush) {
                (unsigned long long)page, decoded_bytes);
     }
     if (risky) continue;
+
+    // Setting the reference bit dirties the entry, so the flush must have written it
+    if (f.state == kNear && !model.sweep_ran && model.known(page) && model.page(page).referenced_expected)
+      TB_CHECK(f.referenced, "audit: NEAR page %#llx was accessed but its table entry has referenced clear",
+               (unsigned long long)page);
     for (unsigned i = 0; i < 4096; i++)
       TB_CHECK(actual[i] == expected[i], "audit: page %#llx (%s) byte %u is %#04x, model has %#04x",
                (unsigned long long)page, state_name(f.state), i, actual[i], expected[i]);
   }
+  // Retired slots and quarantined entries hold bits the table cannot account for
+  if (check_bitmap && owners_known && counts[kQuarantined] == 0 && apb_read(MTC_COUNTER(MTC_CNT_RETIRED)) == 0)
+    audit_bitmap(frame_owner, sector_owner);
   tb_note("audit: %u ZERO, %u NEAR, %u FAR, %u QUARANTINED pages match the model", counts[0], counts[1], counts[2],
           counts[3]);
+}
+
+// A bitmap bit is set exactly while its slot belongs to a page
+void Bench::audit_bitmap(const std::map<uint64_t, uint64_t>& frame_owner,
+                         const std::map<uint64_t, uint64_t>& sector_owner) {
+  const Layout& l = model.layout;
+  run(1000);
+  uint64_t line = 0;
+  for (unsigned c = 0; c < 8; c++) {
+    uint64_t slots = c == 0 ? l.frame_count : l.class_slot_count[c];
+    uint64_t lines = (slots + 511) / 512;
+    std::vector<uint8_t> bits(lines * 64);
+    if (lines) near.peek(l.bitmap_base + 64 * line, bits.data(), bits.size());
+    line += lines;
+    for (uint64_t i = 0; i < slots; i++) {
+      bool set = (bits[i / 8] >> (i % 8)) & 1;
+      bool owned = c == 0 ? frame_owner.count(i) != 0 : sector_owner.count(l.class_sector_base[c] + c * i) != 0;
+      TB_CHECK(set == owned, "audit: bitmap bit of class %u slot %llu is %d, but the slot belongs to %s", c,
+               (unsigned long long)i, set, owned ? "a page" : "no page");
+    }
+  }
 }
 
 std::shared_ptr<PageBytes> random_page(Rng& rng) {

@@ -41,6 +41,7 @@ class Bench {
   uint64_t out_of_reset = 0;  // cycles since rst_ni rose
   bool host_frozen = false;  // set while a failing test reads the error log
   bool strict_reset = false;  // check outputs in the cycle reset is asserted, before any clock edge
+  bool check_bitmap = false;  // the audit also compares the allocation bitmap with the table
 
   void step();
   void run(uint64_t cycles);
@@ -75,6 +76,7 @@ class Bench {
 
   // Flush the metadata cache and compare the table with the model
   void audit(bool flush = true);
+  void audit_bitmap(const std::map<uint64_t, uint64_t>& frame_owner, const std::map<uint64_t, uint64_t>& sector_owner);
 
   std::vector<uint32_t> read_counters();
   struct LogEntry {

@@ -70,11 +70,13 @@ std::shared_ptr<PageBytes> corpus_page(PageClass kind, unsigned index) {
 void print_stats(Bench& bench, const char* name) {
   auto& s = bench.model.stats;
   tb_note("%s: %llu reads and %llu writes done, %llu beats checked (%llu bytes, %llu deferred), %llu poisoned, "
-          "%llu DECERR, %llu writes OKAY, %llu failed, near %llu AR %llu AW, far %llu AR %llu AW, %llu cycles",
+          "%llu DECERR, %llu writes OKAY, %llu failed, near %llu AR %llu AW, far %llu AR %llu AW, %llu cycles, "
+          "%llu beats ordered behind a write of the same cycle",
           name, (unsigned long long)bench.host.reads_done, (unsigned long long)bench.host.writes_done,
           (unsigned long long)s.beats_checked, (unsigned long long)s.bytes_checked, (unsigned long long)s.deferred,
           (unsigned long long)s.poisoned, (unsigned long long)s.decerr, (unsigned long long)s.writes_ok,
           (unsigned long long)s.writes_failed, (unsigned long long)bench.near.stats.reads,
           (unsigned long long)bench.near.stats.writes, (unsigned long long)bench.far.stats.reads,
-          (unsigned long long)bench.far.stats.writes, (unsigned long long)bench.cycle);
+          (unsigned long long)bench.far.stats.writes, (unsigned long long)bench.cycle,
+          (unsigned long long)s.same_cycle);
 }

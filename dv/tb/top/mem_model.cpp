@@ -141,6 +141,7 @@ void MemModel::drive() {
     stats.read_beats++;
     beats_since_reset++;
     if (txn.beat == txn.len) {
+      if (on_last_r) on_last_r(txn.id, txn.addr, txn.len);
       for (auto it = reads_.begin(); it != reads_.end(); ++it)
         if (it->get() == &txn) {
           reads_.erase(it);
@@ -207,11 +208,17 @@ void MemModel::drive() {
     if (s_wlast_) {
       writes_waiting_data_.pop_front();
       uint64_t ready = now + latency();
+      for (unsigned b = 0; b <= txn->len; b++) {
+        const MemFault* fault = match(false, txn->addr + uint64_t(b) * beat_, b == txn->len, &txn->strobe[b]);
+        if (!fault) continue;
+        if (fault->kind == MemFault::kDelay)
+          ready += fault->delay;
+        else
+          txn->resp = kSlverr;
+      }
       uint64_t& last = write_ready_by_id_[txn->id];
       txn->ready_cycle = std::max(ready, last);
       last = txn->ready_cycle;
-      for (unsigned b = 0; b <= txn->len; b++)
-        if (match(false, txn->addr + uint64_t(b) * beat_, b == txn->len, &txn->strobe[b])) txn->resp = kSlverr;
       writes_waiting_b_.push_back(txn);
     }
   }
@@ -247,7 +254,7 @@ void MemModel::drive() {
       if (const MemFault* fault = match(true, beat_addr, txn.beat == txn.len)) {
         if (fault->kind == MemFault::kSlverr) {
           resp = kSlverr;
-        } else {
+        } else if (fault->kind == MemFault::kFlip) {
           data[fault->flip_bit / 8] ^= uint8_t(1u << (fault->flip_bit % 8));
           if (fault->flip_bit2 < beat_ * 8) data[fault->flip_bit2 / 8] ^= uint8_t(1u << (fault->flip_bit2 % 8));
         }

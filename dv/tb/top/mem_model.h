@@ -29,7 +29,7 @@ struct MemConfig {
 // One injected fault. Matches every beat whose line address lies in
 // [low, high) on the chosen direction; count < 0 never runs out.
 struct MemFault {
-  enum Kind { kSlverr, kFlip } kind = kSlverr;
+  enum Kind { kSlverr, kFlip, kDelay } kind = kSlverr;
   bool on_read = true;
   bool on_write = false;
   uint64_t low = 0, high = 0;
@@ -37,6 +37,7 @@ struct MemFault {
   bool last_beat_only = false;
   unsigned flip_bit = 0;   // bit within the beat
   unsigned flip_bit2 = ~0u;  // optional second bit
+  unsigned delay = 0;        // extra cycles before the B of a matching write
   int hits = 0;
 };
 
@@ -58,6 +59,7 @@ class MemModel {
   std::function<void(uint8_t id, uint64_t addr, unsigned len)> on_ar;
   std::function<void(uint8_t id, uint64_t addr, unsigned len)> on_aw;
   std::function<void(uint8_t id, uint64_t addr, uint64_t cycle_ar)> on_first_r;
+  std::function<void(uint8_t id, uint64_t addr, unsigned len)> on_last_r;
   std::function<void(uint64_t addr, unsigned resp)> on_write_done;
 
   // Backdoor, any byte range

@@ -47,8 +47,18 @@ void Model::release(uint64_t page_number, uint64_t cycle) {
   info.quarantined_since = ~0ULL;
   info.may_error = false;
   info.may_poison_lines.clear();
+  info.location_cleared = false;
+  info.referenced_expected = false;
+  info.preloaded_near = false;
   for (unsigned line = 0; line < 64; line++)
     history_[line_key(page_number, line)].push_back(Version{cycle, Line{}, ~0ULL, 0, Version::kApplied});
+}
+
+void Model::zero_fill_may_fail(uint64_t page_number) {
+  auto& info = pages_[page_number];
+  info.may_error = true;
+  info.quarantine_on_error = true;
+  info.location_cleared = true;
 }
 
 void Model::forget_history() {
@@ -120,6 +130,7 @@ void Model::write_done(HostTxn& txn) {
   }
   TB_CHECK(!what, "host B: write ID %#x addr %#llx (page %#llx) answered %u, expected %s", txn.id,
            (unsigned long long)txn.addr, (unsigned long long)page_number, resp, what);
+  if (resp == kOkay && enabled && page_number < layout.page_count) pages_[page_number].referenced_expected = true;
   if (resp == kOkay)
     stats.writes_ok++;
   else
@@ -135,28 +146,22 @@ void Model::write_done(HostTxn& txn) {
   retry_deferred();
 }
 
-bool Model::try_check(const Deferred& check) const {
+bool Model::try_check(const Deferred& check) {
+  // A write accepted in the same cycle as the read counts as the older one
   bool pending = false;
-  Line before = line_value(check.page, check.line, check.accept_cycle, &pending);
+  Line expected = line_value(check.page, check.line, check.accept_cycle + 1, &pending);
   if (pending) return false;
-  auto matches = [&](const Line& expected) {
-    for (unsigned lane = check.low; lane <= check.high; lane++)
-      if (expected[lane] != check.observed[lane]) return false;
-    return true;
-  };
-  if (matches(before)) return true;
-
-  // A write accepted in the same cycle as the read may go either way
-  bool pending_same = false;
-  Line with_same = line_value(check.page, check.line, check.accept_cycle + 1, &pending_same);
-  if (pending_same) return false;
-  if (matches(with_same)) return true;
-
   for (unsigned lane = check.low; lane <= check.high; lane++)
-    if (before[lane] != check.observed[lane])
+    if (expected[lane] != check.observed[lane])
       tb_fail("host R: page %#llx line %u byte %u read %#04x, expected %#04x (read seq %llu beat %u)",
-              (unsigned long long)check.page, check.line, lane, check.observed[lane], before[lane],
+              (unsigned long long)check.page, check.line, lane, check.observed[lane], expected[lane],
               (unsigned long long)check.seq, check.beat);
+  Line older = line_value(check.page, check.line, check.accept_cycle);
+  for (unsigned lane = check.low; lane <= check.high; lane++)
+    if (older[lane] != expected[lane]) {
+      stats.same_cycle++;
+      break;
+    }
   return true;
 }
 
@@ -202,6 +207,9 @@ void Model::read_beat(HostTxn& txn, unsigned beat) {
     return;
   }
   if (resp != kOkay) fail("expected OKAY");
+
+  auto info = pages_.find(page_number);
+  if (info != pages_.end() && info->second.preloaded_near) info->second.referenced_expected = true;
 
   Deferred check{page_number, line, txn.accept_cycle, data, lanes.low, lanes.high, txn.seq, beat};
   stats.bytes_checked += lanes.high - lanes.low + 1;

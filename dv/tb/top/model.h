@@ -35,11 +35,15 @@ struct PageInfo {
   bool quarantine_on_error = true;     // an observed failure quarantines the page
   std::set<unsigned> may_poison_lines;
   bool expect_lz4_accept = true;
+  bool preloaded_near = false;
+  bool referenced_expected = false;  // a lookup found the page NEAR and set its reference bit
+  bool location_cleared = false;     // quarantined with no frame or far slot left in the entry
 };
 
 struct ModelStats {
   uint64_t beats_checked = 0, bytes_checked = 0, poisoned = 0, decerr = 0, writes_ok = 0, writes_failed = 0;
   uint64_t deferred = 0;
+  uint64_t same_cycle = 0;  // reads whose value came from a write accepted in the same cycle
 };
 
 class Model : public HostObserver {
@@ -47,6 +51,7 @@ class Model : public HostObserver {
   Layout layout;
   bool enabled = false;
   bool allow_any_poison = false;  // triage only: protocol checks go on while a unit poisons everything
+  bool sweep_ran = false;  // the sweep clears reference bits, so they are checked only without it
   ModelStats stats;
 
   PageInfo& page(uint64_t page_number) { return pages_[page_number]; }
@@ -56,6 +61,8 @@ class Model : public HostObserver {
   Line line_value(uint64_t page_number, unsigned line, uint64_t before_cycle, bool* pending = nullptr) const;
   PageBytes page_value(uint64_t page_number) const;
   void release(uint64_t page_number, uint64_t cycle);
+  // A zero fill that fails on its frame writes quarantines the page, and the waiting write answers SLVERR
+  void zero_fill_may_fail(uint64_t page_number);
   void forget_history();
   void check_settled() const;
 
@@ -85,7 +92,7 @@ class Model : public HostObserver {
   bool must_fail(uint64_t page_number, uint64_t accept_cycle) const;
   bool may_fail(uint64_t page_number, unsigned line) const;
   void note_failure(uint64_t page_number);
-  bool try_check(const Deferred& check) const;
+  bool try_check(const Deferred& check);
   void retry_deferred();
 
   std::unordered_map<uint64_t, PageInfo> pages_;

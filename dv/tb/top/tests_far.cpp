@@ -302,21 +302,51 @@ TOP_TEST(near_job_slverr) {
     bench.near.faults.push_back(fault);
   }
   bench.start();
-  auto& zero_info = bench.model.page(zero_page);
-  zero_info.may_error = true;
-  zero_info.quarantine_on_error = false;
+
+  // The failed zero fill quarantines the page with no location
+  bench.model.zero_fill_may_fail(zero_page);
   auto failed_write = line_write(bench.rng, 1, zero_page, 4, 1);
   bench.host.push(failed_write);
   bench.drain(100000);
   TB_CHECK(failed_write->bresp == kSlverr, "write to a ZERO page whose zero fill failed answered %u",
            failed_write->bresp);
-  zero_info.may_error = false;
+  auto refused_write = line_write(bench.rng, 2, zero_page, 4, 1);
+  auto refused_read = line_read(3, zero_page, 0, 8);
+  bench.host.push(refused_write);
+  bench.host.push(refused_read);
+  bench.drain(100000);
+  TB_CHECK(refused_write->bresp == kSlverr && refused_read->poisoned_beats() == 8,
+           "page of a failed zero fill still usable: write %u, %u of 8 beats poisoned", refused_write->bresp,
+           refused_read->poisoned_beats());
 
   // The promotion fails on its frame writes, but the forwarded lines are good and the page stays FAR
   auto first_read = line_read(4, loaded[0].page, 0, 64);
   bench.host.push(first_read);
   bench.drain(100000);
   TB_CHECK(first_read->poisoned_beats() == 0, "a failed promotion poisoned %u lines", first_read->poisoned_beats());
+  auto counters = bench.read_counters();
+  auto log = bench.pop_log();
+  unsigned zero_quarantined = 0, near_errors = 0, retired = 0;
+  for (auto& entry : log) {
+    near_errors += entry.code == MTC_ERR_NEAR_SLVERR;
+    retired += entry.code == MTC_ERR_RETIRED;
+    zero_quarantined += entry.code == MTC_ERR_NEAR_SLVERR && entry.page == zero_page && entry.quarantined;
+    tb_note("near_job_slverr: log code %u source %u page %#llx quarantined %d", entry.code, entry.source,
+            (unsigned long long)entry.page, entry.quarantined);
+  }
+  tb_note("near_job_slverr: %u NEAR_SLVERR and %u RETIRED log entries, counters NEAR_SLVERR %u RETIRED %u",
+          near_errors, retired, counters[MTC_CNT_NEAR_SLVERR], counters[MTC_CNT_RETIRED]);
+  TB_CHECK(near_errors >= 2 && retired >= 2, "both failed jobs must be logged and their frames retired");
+  TB_CHECK(zero_quarantined == 1, "the failed zero fill was not logged as quarantining its page");
+
+  // Release frees nothing, because the retired frame is not in the entry
+  uint32_t free_before = bench.apb_read(MTC_FREE_FRAMES);
+  TB_CHECK(!(bench.command(MTC_OP_RELEASE, zero_page) & MTC_CMD_STATUS_ERROR), "RELEASE failed");
+  bench.model.release(zero_page, bench.cycle);
+  bench.run(500);
+  uint32_t free_after = bench.apb_read(MTC_FREE_FRAMES);
+  TB_CHECK(free_after == free_before, "FREE_FRAMES went from %u to %u on the release of a page with no location",
+           free_before, free_after);
 
   // Both jobs succeed on the next frames
   bench.host.push(line_write(bench.rng, 2, zero_page, 4, 1));
@@ -325,17 +355,8 @@ TOP_TEST(near_job_slverr) {
   bench.host.push(line_read(5, loaded[0].page, 0, 64));
   bench.host.push(line_read(6, loaded[1].page, 0, 64));
   bench.drain(100000);
-
-  auto counters = bench.read_counters();
-  auto log = bench.pop_log();
-  unsigned near_errors = 0, retired = 0;
-  for (auto& entry : log) {
-    near_errors += entry.code == MTC_ERR_NEAR_SLVERR;
-    retired += entry.code == MTC_ERR_RETIRED;
-  }
-  tb_note("near_job_slverr: %u NEAR_SLVERR and %u RETIRED log entries, counters NEAR_SLVERR %u RETIRED %u PROMOTION %u",
-          near_errors, retired, counters[MTC_CNT_NEAR_SLVERR], counters[MTC_CNT_RETIRED], counters[MTC_CNT_PROMOTION]);
-  TB_CHECK(near_errors >= 2 && retired >= 2, "both failed jobs must be logged and their frames retired");
+  counters = bench.read_counters();
+  tb_note("near_job_slverr: PROMOTION %u after the failed jobs", counters[MTC_CNT_PROMOTION]);
   TB_CHECK(counters[MTC_CNT_PROMOTION] == 2, "PROMOTION %u, expected 2", counters[MTC_CNT_PROMOTION]);
   print_stats(bench, "near_job_slverr");
   bench.audit();

@@ -89,7 +89,12 @@ TOP_TEST(hazards) {
 // Pages at or above PAGE_COUNT answer DECERR with no memory access
 TOP_TEST(decerr) {
   near_setup(bench, 4);
-  uint64_t near_before = bench.near.stats.reads + bench.near.stats.writes;
+
+  // Allocator ring and bitmap traffic runs on its own, so only the other sources count
+  uint64_t request_bursts = 0;
+  auto count = [&](uint8_t id, uint64_t, unsigned) { request_bursts += (id >> 6) != 2; };
+  bench.near.on_ar = count;
+  bench.near.on_aw = count;
   uint64_t limit = bench.model.layout.page_count;
   for (unsigned i = 0; i < 40; i++) {
     uint64_t page = limit + bench.rng.below(1000) + (i % 4 == 0 ? (1ULL << 26) : 0);
@@ -98,12 +103,11 @@ TOP_TEST(decerr) {
                           : line_write(bench.rng, uint8_t(i), page, bench.rng.below(32), 4));
   }
   bench.drain();
-  uint64_t near_after = bench.near.stats.reads + bench.near.stats.writes;
   print_stats(bench, "decerr");
   TB_CHECK(bench.model.stats.decerr == 80, "expected 80 DECERR beats, saw %llu",
            (unsigned long long)bench.model.stats.decerr);
-  TB_CHECK(near_after == near_before, "DECERR traffic reached the near tier (%llu bursts)",
-           (unsigned long long)(near_after - near_before));
+  TB_CHECK(request_bursts == 0, "DECERR traffic reached the near tier (%llu bursts)",
+           (unsigned long long)request_bursts);
 }
 
 // A disabled block answers SLVERR with poison and touches no memory
