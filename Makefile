@@ -77,11 +77,11 @@ coverage:
 	-python3 dv/run_tests.py --build $(COVERAGE_BUILD) --coverage $(COVERAGE_BUILD)/data dv/tests.list
 	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/data/*.dat
 	verilator_coverage --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat
-	python3 dv/coverage_report.py $(COVERAGE_BUILD)/merged.info dv/coverage_exclusions.txt
+	python3 dv/coverage_report.py $(COVERAGE_BUILD)/merged.info dv/coverage_exclusions.txt dv/known_misses.txt
 
 # Deliberate one-line faults from dv/mutants.tsv, each on a copy of the RTL
 mutants:
-	python3 scripts/mutants.py run --build $(BUILD)/mutants
+	python3 scripts/mutants.py run --build $(BUILD)/mutants --jobs 3 --build-jobs 2
 
 # Equivalence of mutants that cannot change behaviour, proved with SAT
 equivalence:

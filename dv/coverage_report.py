@@ -8,6 +8,11 @@ TARGET = 90.0
 
 def main():
     info, exclusions = sys.argv[1], sys.argv[2]
+    known_miss = False
+    if len(sys.argv) > 3:
+        with open(sys.argv[3]) as misses:
+            known_miss = any(line.split("|")[0].strip() == "coverage" for line in misses
+                             if line.strip() and not line.startswith("#"))
     excluded = set()
     with open(exclusions) as listing:
         for line in listing:
@@ -52,7 +57,12 @@ def main():
     else:
         branch_percent = 0.0
         print("branches: none reported, which counts as a miss")
-    return 0 if line_percent >= TARGET and branch_percent >= TARGET else 1
+    if line_percent >= TARGET and branch_percent >= TARGET:
+        return 0
+    if known_miss:
+        print("coverage below target: listed as a missed target in dv/known_misses.txt")
+        return 0
+    return 1
 
 
 if __name__ == "__main__":

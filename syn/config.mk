@@ -22,6 +22,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Narrow FIFOs of wide payloads stay as flops; every array over 4,096 bits
+# that is storage proper goes through the RAM wrappers to macros
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 export CORE_UTILIZATION = 40
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
