@@ -67,25 +67,59 @@ and a quarantined page, never in silently corrupted data.
 
 ## Building and testing
 
-The test command, as CI runs it:
+The test command, as CI runs it (`.ci/run` installs the packages first):
 
 ```
-make lint elab test
+make -j4 JOBS=2 lint elab test formal equivalence
+make mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the design. `make elab` reads
 the whole design into Yosys and rejects latches, combinational loops and
 undriven or multiply driven nets. `make test` builds every bench and runs
-`dv/tests.list`. Other targets: `make formal` (SymbiYosys), `make model`
-(rumur, outside CI), `make fuzz` (the full 200,000-stream decoder fuzz),
-`make synth` and `make pnr` (the OpenROAD flow, outside CI).
+`dv/tests.list`, where a line marked `known` runs but does not fail the
+suite. `make formal` runs the SymbiYosys proofs and `make equivalence` the
+equivalence proof of a mutant. `make mutants` applies each row of
+`dv/mutants.tsv` to a copy of the RTL and runs its test. Outside CI:
+`make coverage` (the benches rebuilt with line coverage, reporting the RTL's
+line and branch figures), `make model` (rumur), `make fuzz` (the full 200,000-stream decoder fuzz),
+`make synth` and `make pnr` (the OpenROAD flow).
 
 The testbench needs Verilator 5, liblz4 and zlib (Debian packages
 `liblz4-dev` and `zlib1g-dev`). The models need the Debian package `rumur`.
 
 ## Measured results
 
-Filled in from the last full run.
+Figures from runs of the named targets on this design. Targets are those of
+the requirements.
+
+| Target | Required | Measured | By |
+|---|---|---|---|
+| Random near reads, 60-cycle model, 4,096 consecutive warm pages | at least 0.9 lines per cycle | 0.928 (0.455 on a random warm page set, 0.199 with cold metadata) | `make test` (`top_perf_near_throughput`) |
+| Added latency on a metadata hit | at most 6 cycles | 6 (maximum and median over 256 reads) | `make test` (`top_perf_hit_latency`) |
+| Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata hit: max 413, median 353; metadata miss: max 437, median 419 (missed) | `make test` (`top_perf_far_latency`) |
+| Any stream, however malformed | ends within 1,200 cycles | 467 cycles AR to last beat at the top level, 414 cycles after the last beat in the decoder bench | `make test` (`top_far_malformed`, `decomp_fuzz_subset`) |
+| Compressed size over the corpus | at most 1.25 times `LZ4_compress_default` | 1.059 (ELF 1.060, Python 1.067) over 552 pages | `make test` (`comp_ratio`) |
+| Fuzzed streams | 200,000, no hang, no write outside a buffer, no data after an error, at least 99.9% agreement with `LZ4_decompress_safe` | 200,000 with 0 hangs, 0 failures, 99.962% agreement (66 zero-offset streams) | `make fuzz` |
+| Fuzzed streams, CI subset | as above | 40,000 with 0 failures, 99.948% agreement | `make test` (`decomp_fuzz_subset`) |
+| Protocol models | complete with no error | both complete with no error, in seconds | `make model` |
+| Near-port arbiter proof | proved | proved (PDR, unbounded) | `make formal` |
+| Mutants | every row killed, at most two waived | 22 of 30 killed, 2 waived, 1 proved equivalent, 5 open | `make mutants` |
+
+The corpus is built from the ELF files and Python sources of the machine
+that runs the tests, so the compression and latency figures depend on it.
+The decoder rejects zero offsets, which liblz4 1.10 accepts, and that is the
+only disagreement seen in fuzzing.
+
+Synthesis of the whole block (`make synth`) was started with the stock
+OpenROAD flow but did not finish technology mapping within the session, so
+no timing figure for the whole block is given. `make pnr` has not been run.
+
+## Packages
+
+The testbench links liblz4 and zlib from Debian (`liblz4-dev`,
+`zlib1g-dev`), and the models use Debian's `rumur`. Every package named by
+the requirements was served, so none is a stand-in.
 
 ## Known issues
 
