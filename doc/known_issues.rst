@@ -73,6 +73,12 @@ Open weaknesses
      - Five rows of the mutant table (1, 10, 22, 27, 28) survive their tests.
        Each is a gap in a bench, described in ``dv/mutants_open.txt``. Two
        more are waived as equivalent in use and one is proved equivalent.
+   * - Top-level fuzzing
+     - Corruption at the top level is directed: 64 malformed stored streams
+       (``top_far_malformed``), far-tier bit flips and SLVERR in flight
+       (``top_far_bitflip``, ``top_far_slverr_last``) and damaged entries
+       (``top_meta_*``). No random test yet mixes entry and beat corruption
+       in flight with host traffic.
    * - Decoder worst case
      - A second or third sequence merged into one beat cannot copy from bytes
        produced in that beat, so offset-1 streams run at one sequence a
