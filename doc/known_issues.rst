@@ -93,9 +93,10 @@ Open weaknesses
      - The tracker's waiters share one backstop timer and re-issue between
        one and two ``RETRY_BACKSTOP`` periods after they start waiting.
    * - Host write buffer area
-     - The write buffer is 64 byte-lane RAMs of 64 by 9 bits, kept in flops,
-       because the RAM wrapper has no write mask. A masked wrapper would map
-       it onto the register-file macros.
+     - The write buffer (64 lines of data and strobes, 36,864 bits) sits
+       on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
+       and ``host_ram`` checks that tiling against a reference array in
+       simulation. Its area and timing in the flow have not been measured.
    * - Reset gating
      - The host port gates its valid and ready outputs with ``rst_ni``
        directly, so those outputs have a combinational path from the reset

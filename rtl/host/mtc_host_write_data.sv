@@ -1,9 +1,9 @@
 // Write data buffer. Host W beats are taken in AW order and merged into the
-// slot of their line. The buffer is split into one 1R1W bank per byte lane,
-// each lane holding the byte and its strobe, so a narrow beat writes only its
-// own lanes. The first write to a slot writes every lane, which clears the
-// strobes left by the previous owner. Near W beats read whole lines back in
-// the order of the near AWs.
+// slot of their line. Each slot holds the line and its strobes in one masked
+// 1R1W RAM, and a narrow beat writes only the bits of its own lanes. The first
+// write to a slot writes every lane, which clears the strobes left by the
+// previous owner. Near W beats read whole lines back in the order of the near
+// AWs.
 module mtc_host_write_data
   import mtc_pkg::*;
 (
@@ -62,6 +62,11 @@ module mtc_host_write_data
   } host_burst_t;
 
   typedef struct packed {
+    logic [Lanes-1:0]     strb;
+    logic [HostDataW-1:0] data;
+  } slot_line_t;
+
+  typedef struct packed {
     logic                 active;
     logic [WriteTagW-1:0] tag;
     logic [LineW-1:0]     slot;
@@ -90,8 +95,9 @@ module mtc_host_write_data
   logic                 near_valid_q;
   logic                 near_last_q;
   logic [Lanes-1:0]     lane_write;
-  logic [Lanes-1:0][8:0] lane_in;
-  logic [Lanes-1:0][8:0] lane_out;
+  slot_line_t           slot_in;
+  slot_line_t           slot_mask;
+  slot_line_t           slot_out;
 
   function automatic logic [WriteSlots-1:0] range_mask(input logic [LineW-1:0] base,
                                                        input logic [LineCountW-1:0] count);
@@ -159,9 +165,12 @@ module mtc_host_write_data
   assign alloc_mask = order_pop ? range_mask(slot_base_i, head_count_i) : '0;
 
   always_comb begin
+    slot_in.strb = w_i.strb;
     for (int b = 0; b < Lanes; b++) begin
-      lane_write[b] = w_take && (!touched_q[w_slot] || w_i.strb[b]);
-      lane_in[b] = {w_i.strb[b], w_i.strb[b] ? w_i.data[8*b+:8] : 8'd0};
+      lane_write[b] = !touched_q[w_slot] || w_i.strb[b];
+      slot_in.data[8*b+:8] = w_i.strb[b] ? w_i.data[8*b+:8] : 8'd0;
+      slot_mask.strb[b] = lane_write[b];
+      slot_mask.data[8*b+:8] = {8{lane_write[b]}};
     end
   end
 
@@ -174,20 +183,19 @@ module mtc_host_write_data
     end
   end
 
-  for (genvar b = 0; b < Lanes; b++) begin : g_lane
-    mtc_ram_1r1w #(
-      .Width(9),
-      .Depth(WriteSlots)
-    ) u_lane (
-      .clk_i       (clk_i),
-      .write_i     (lane_write[b]),
-      .write_addr_i(w_slot),
-      .write_data_i(lane_in[b]),
-      .read_i      (near_issue),
-      .read_addr_i (near_slot),
-      .read_data_o (lane_out[b])
-    );
-  end
+  mtc_ram_1r1w_mask #(
+    .Width($bits(slot_line_t)),
+    .Depth(WriteSlots)
+  ) u_lines (
+    .clk_i       (clk_i),
+    .write_i     (w_take),
+    .write_addr_i(w_slot),
+    .write_data_i(slot_in),
+    .write_mask_i(slot_mask),
+    .read_i      (near_issue),
+    .read_addr_i (near_slot),
+    .read_data_o (slot_out)
+  );
 
   // Near W
   mtc_fifo #(
@@ -248,12 +256,8 @@ module mtc_host_write_data
 
   assign near_w_valid_o = near_valid_q;
   assign near_w_o.last = near_last_q;
-  always_comb begin
-    for (int b = 0; b < Lanes; b++) begin
-      near_w_o.strb[b] = lane_out[b][8];
-      near_w_o.data[8*b+:8] = lane_out[b][7:0];
-    end
-  end
+  assign near_w_o.strb = slot_out.strb;
+  assign near_w_o.data = slot_out.data;
 
   `MTC_ASSERT(OrderNeverFull, !(alloc_i && order_full), clk_i, rst_ni)
   `MTC_ASSERT(SentNeverFull, !(aw_sent_i && sent_full), clk_i, rst_ni)
