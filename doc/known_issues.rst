@@ -97,10 +97,6 @@ Open weaknesses
        on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
        and ``host_ram`` checks that tiling against a reference array in
        simulation. Its area and timing in the flow have not been measured.
-   * - Reset gating
-     - The host port gates its valid and ready outputs with ``rst_ni``
-       directly, so those outputs have a combinational path from the reset
-       input.
    * - Formatting
      - Not every file has been run through Verible's formatter.
 

@@ -4,6 +4,7 @@ module mtc_rst_sync #(
 ) (
   input  logic clk_i,
   input  logic rst_ni,
+  output logic rst_early_no,
   output logic rst_no
 );
   `include "mtc_assert.svh"
@@ -18,6 +19,8 @@ module mtc_rst_sync #(
     end
   end
 
+  // One edge ahead of rst_no, for port enable flops that must rise with it
+  assign rst_early_no = sync_q[Stages-2];
   assign rst_no = sync_q[Stages-1];
 
   `MTC_ASSERT_INIT(EnoughStages, Stages >= 2)

@@ -8,6 +8,7 @@ module mtc_host
 (
   input  logic         clk_i,
   input  logic         rst_ni,
+  input  logic         rst_early_ni,
   input  mtc_cfg_t     cfg_i,
 
   // host AXI4 slave
@@ -47,18 +48,24 @@ module mtc_host
 );
   `include "mtc_assert.svh"
 
-  // Every ready and valid output is gated by the reset itself. In simulation
-  // a flop with an asynchronous reset only clears on an edge of the reset,
-  // so a reset that is already low at time zero would otherwise leave random
-  // valids on the ports until the first clock.
+  // Every ready and valid output is gated by a port enable flop. It is reset
+  // by the first synchronizer stage and set on the next edge, so it rises on
+  // the same edge that releases rst_ni, and the ports accept a transfer in
+  // the first cycle after release without a path from the reset net.
   logic active;
+  logic active_q;
   logic r_valid;
   logic b_valid;
   logic near_ar_valid;
   logic near_aw_valid;
   logic near_w_valid;
 
-  assign active = rst_ni;
+  always_ff @(posedge clk_i or negedge rst_early_ni) begin
+    if (!rst_early_ni) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  assign active = active_q;
   assign r_valid_o = active && r_valid;
   assign b_valid_o = active && b_valid;
   assign near_req_o.ar_valid = active && near_ar_valid;
@@ -492,4 +499,5 @@ module mtc_host
 
   `MTC_ASSERT_STABLE(MetaReqStable, meta_req_o.valid, meta_req_ready_i, meta_req_o, clk_i, rst_ni)
   `MTC_ASSERT(OneAnswerKind, !(rd_rsp.valid && wr_rsp.valid), clk_i, rst_ni)
+  `MTC_ASSERT(EnabledOutOfReset, active_q, clk_i, rst_ni)
 endmodule

@@ -124,6 +124,7 @@ module mtc_top
   `include "mtc_assert.svh"
 
   logic rst_n;
+  logic rst_early_n;
 
   mtc_cfg_t cfg;
 
@@ -195,9 +196,10 @@ module mtc_top
 
   // Reset
   mtc_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rst_early_no(rst_early_n),
+    .rst_no      (rst_n)
   );
 
   // Host port mapping
@@ -237,6 +239,7 @@ module mtc_top
   mtc_host u_host (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
+    .rst_early_ni    (rst_early_n),
     .cfg_i           (cfg),
     .ar_valid_i      (host_arvalid_i),
     .ar_i            (host_ar),

@@ -10,7 +10,7 @@ bench-host: $(BUILD)/host/Vtb_host
 
 $(BUILD)/host/Vtb_host: $(HOST_SOURCES)
 	mkdir -p $(BUILD)/host
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	  -CFLAGS -O1 +incdir+rtl/common --top-module tb_host -Mdir $(BUILD)/host $(HOST_SOURCES)
 
 # Write buffer RAM tiled from the register-file macro models

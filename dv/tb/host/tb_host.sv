@@ -22,6 +22,7 @@ module tb_host;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic rst_early_n = 1'b0;
   int   errors = 0;
   int   checks = 0;
   longint unsigned cycle = 0;
@@ -68,6 +69,7 @@ module tb_host;
   mtc_host dut (
     .clk_i           (clk),
     .rst_ni          (rst_n),
+    .rst_early_ni    (rst_early_n),
     .cfg_i           (cfg),
     .ar_valid_i      (ar_valid),
     .ar_i            (ar),
@@ -1067,8 +1069,15 @@ module tb_host;
             !near_req.ar_valid && !near_req.aw_valid && !near_req.w_valid,
             "a valid or ready output is high in reset");
     end
+    // The first synchronizer stage lets go one edge before the reset itself
+    @(posedge clk);
+    rst_early_n <= 1'b1;
     @(negedge clk);
-    rst_n = 1'b1;
+    check(!ar_ready && !aw_ready && !w_ready && !r_valid && !b_valid && !meta_req.valid &&
+          !near_req.ar_valid && !near_req.aw_valid && !near_req.w_valid,
+          "a valid or ready output is high in the second synchronizing cycle");
+    @(posedge clk);
+    rst_n <= 1'b1;
 
     // Hit latency, on a quiet system
     meta_ready_percent = 100;
@@ -1218,6 +1227,7 @@ module tb_host;
     repeat (300) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b0;
+    rst_early_n = 1'b0;
     #0.2;
     check(!ar_ready && !aw_ready && !w_ready && !r_valid && !b_valid && !meta_req.valid &&
           !near_req.ar_valid && !near_req.aw_valid && !near_req.w_valid && !err.valid,
@@ -1229,7 +1239,14 @@ module tb_host;
     @(negedge clk);
     check(!ar_ready && !aw_ready && !w_ready && !r_valid && !b_valid && !meta_req.valid,
           "a valid or ready output is high in reset");
-    rst_n = 1'b1;
+    @(posedge clk);
+    rst_early_n <= 1'b1;
+    @(negedge clk);
+    check(!ar_ready && !aw_ready && !w_ready && !r_valid && !b_valid && !meta_req.valid,
+          "a valid or ready output is high in the second synchronizing cycle");
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
     begin
       host_ax_t first_ax;
       first_ax = '0;
