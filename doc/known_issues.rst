@@ -70,7 +70,7 @@ Open weaknesses
    * - Item
      - Reason
    * - Mutants not killed
-     - Five rows of the mutant table (1, 10, 22, 27, 28) survive their tests.
+     - Three rows of the mutant table (22, 27, 28) survive their tests.
        Each is a gap in a bench, described in ``dv/mutants_open.txt``. Two
        more are waived as equivalent in use and one is proved equivalent.
    * - Top-level fuzzing

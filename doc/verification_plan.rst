@@ -30,6 +30,10 @@ Benches
    * - ``dv/tb/meta``
      - ``mtc_meta`` alone with a near memory model
      - a model of the table and the cache rules
+   * - ``dv/tb/host``
+     - ``mtc_host`` alone with a metadata responder and a near memory model,
+       and the write buffer RAM on the register-file macro models
+     - byte-level reference memory, a reference array for the RAM
    * - ``dv/tb/infra``
      - FIFO, CRC-32, SECDED codec, near-port arbiter
      - table-driven CRC, scoreboards

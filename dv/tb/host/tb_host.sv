@@ -557,6 +557,9 @@ module tb_host;
   int          nolock_answers = 0;
   longint      nolock_unlock_cycle = -1;
   longint      first_read_lookup[longint];
+  longint      war_page = -1;
+  longint      war_last_forward = -1;
+  longint      war_write_lookup = -1;
 
   function automatic page_model_t page_state(input longint page);
     page_model_t state;
@@ -604,6 +607,9 @@ module tb_host;
     rsp.status = MetaStatOk;
     event_wake = '0;
     lookups++;
+    if (is_write && longint'(req.page) == war_page && war_write_lookup < 0) begin
+      war_write_lookup = longint'(cycle);
+    end
 
     // Random retries, each woken later by its own wake-up or by the backstop
     if ($urandom_range(0, 99) < retry_percent) begin
@@ -798,6 +804,7 @@ module tb_host;
         line.poison = bad_forward_line(entry.page, int'(entry.line));
         line.data = line.poison ? '0 : near_line(near_line_of(entry.page * 64 + longint'(entry.line)));
         fwd <= line;
+        if (entry.page == war_page && entry.last) war_last_forward = longint'(cycle);
         if (entry.last) begin
           // The serve job leaves the page FAR and unlocks it
           automatic job_end_t job;
@@ -1264,6 +1271,36 @@ module tb_host;
     while (read_budget > 0 || write_budget > 0) @(posedge clk);
     wait_idle(100000, "after reset");
     $display("reset in mid-traffic: %0d reads and %0d writes checked in all", reads_done, writes_done);
+
+    // A multi-line read served by forwarded lines, and a younger write to its
+    // last line, which must not look up before that line has come in
+    begin
+      host_ax_t rd_ax;
+      host_ax_t wr_ax;
+      retry_percent = 0;
+      meta_ready_percent = 100;
+      war_page = 10;
+      rd_ax = '0;
+      rd_ax.id = 8'd5;
+      rd_ax.addr = HostAddrW'(10 * 4096 + 3 * 64);
+      rd_ax.size = SizeLine;
+      rd_ax.burst = BurstIncr;
+      rd_ax.len = 8'd7;
+      wr_ax = rd_ax;
+      wr_ax.id = 8'd6;
+      wr_ax.addr = HostAddrW'(10 * 4096 + 10 * 64);
+      wr_ax.len = 8'd0;
+      directed_ars.push_back(rd_ax);
+      @(posedge clk);
+      directed_aws.push_back(wr_ax);
+      wait_idle(5000, "forwarded read hazard");
+      check(war_last_forward >= 0 && war_write_lookup > war_last_forward,
+            $sformatf("forwarded read hazard: the write looked up at %0d, its read's last line came at %0d",
+                      war_write_lookup, war_last_forward));
+      war_page = -1;
+      retry_percent = 10;
+      meta_ready_percent = 85;
+    end
 
     // Disabled block: every request answers SLVERR
     cfg.enable = 1'b0;

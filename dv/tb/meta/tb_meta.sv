@@ -176,6 +176,9 @@ module tb_meta;
   int           write_fail_percent = 0;
   int           near_aw_count = 0;
   int           near_ar_count = 0;
+  longint       watch_line = -1;
+  int           watch_aw_count = 0;
+  int           watch_ar_count = 0;
 
   function automatic logic [127:0] memory_entry(input int page);
     longint address;
@@ -282,6 +285,7 @@ module tb_meta;
       read.due     = random_due(read_latency_min, read_latency_max);
       reads.push_back(read);
       near_ar_count++;
+      if (line_of(read.address) == watch_line) watch_ar_count++;
     end
     if (near_req.aw_valid && near_rsp.aw_ready) begin
       write_t write;
@@ -294,6 +298,7 @@ module tb_meta;
       write.received = 0;
       writes_open.push_back(write);
       near_aw_count++;
+      if (line_of(write.address) == watch_line) watch_aw_count++;
     end
     if (near_req.w_valid && near_rsp.w_ready) begin
       int beat;
@@ -1141,6 +1146,43 @@ module tb_meta;
     check_model = 1'b1;
   endtask
 
+  // A dirty entry evicted and missed again before its write-back lands comes
+  // back from the victim buffer. The table line still holds the old entry.
+  task automatic test_victim();
+    meta_rsp_t rsp;
+    int page;
+    load_table(8 * CacheSets);
+    page = 23;
+    gold[page] = random_near();
+    gold[page].incompressible = 1'b1;
+    store_entry(page, encode(gold[page]));
+    lookup(page, 1'b0, 1, rsp);
+    lookup(page, 1'b1, 2, rsp);
+    expect_true(rsp.status == MetaStatOk && !rsp.fields.incompressible, "write clears incompressible");
+
+    // Write-backs held back far longer than the refill takes
+    write_latency_min = 3000;
+    write_latency_max = 3000;
+    watch_line = line_of(entry_address(page));
+    watch_aw_count = 0;
+    for (int index = 1; index <= 12 && watch_aw_count == 0; index++) begin
+      make_resident(page_in_set(page, index), 3);
+      run(4);
+    end
+    expect_true(watch_aw_count == 1, "dirty entry evicted and written back once");
+
+    watch_ar_count = 0;
+    lookup(page, 1'b0, 4, rsp);
+    expect_true(rsp.status == MetaStatOk && comparable(rsp.fields) == comparable(gold[page]),
+                $sformatf("refill of page %0d: seen %h model %h", page, rsp.fields, gold[page]));
+    expect_true(watch_ar_count == 0, "refill of a victim read the stale table line");
+    watch_line = -1;
+
+    write_latency_min = 4;
+    write_latency_max = 60;
+    flush_and_compare(1'b1);
+  endtask
+
   // A page's old write-back must never land after a newer one
   task automatic test_reorder();
     meta_rsp_t rsp;
@@ -1440,6 +1482,7 @@ module tb_meta;
       "errors":  test_errors();
       "wbfail":  test_wbfail();
       "reorder": test_reorder();
+      "victim":  test_victim();
       "init":    test_init();
       "reset":   test_reset();
       "random":  test_random(cycles, 8 * CacheSets);
