@@ -97,6 +97,14 @@ Open weaknesses
        on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
        and ``host_ram`` checks that tiling against a reference array in
        simulation. Its area and timing in the flow have not been measured.
+   * - Tracker and metadata timing
+     - The tracker's allocation cycle (hazard compares against 64 reads and
+       32 writes, the oldest-first picks and the lookup request into metadata
+       stage 0) and metadata stage 1 (tag compare, flag and lock lookups, MSHR
+       and victim matches and the decision) are not pipelined further. A
+       metadata hit already uses all 6 cycles the target allows
+       (``top_perf_hit_latency``), so a stage added on the hit path would miss
+       it. Neither unit has a timing figure yet.
    * - Formatting
      - Not every file has been run through Verible's formatter.
 
