@@ -7,9 +7,10 @@ RTL_F := rtl/mtc.f
 VLT := rtl/lint/verilator.vlt
 
 VERILATOR ?= verilator
+TB_OPT ?= -O2
 VERILATOR_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert --timing \
   -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-  -CFLAGS "-O2 -std=c++17" -LDFLAGS "-llz4 -lz"
+  -CFLAGS "$(TB_OPT) -std=c++17" -LDFLAGS "-llz4 -lz"
 
 export BUILD VERILATOR VERILATOR_TB_FLAGS JOBS
 
@@ -68,16 +69,22 @@ formal:
 	  echo "formal $$job: PASS"; \
 	done
 
-# Line and branch coverage of the RTL over the whole test list
+# Line and branch coverage of the RTL over the whole test list. The
+# instrumented benches are compiled at -O1 and split into small files, because
+# the top bench with line coverage does not finish compiling at -O2.
 COVERAGE_BUILD := $(BUILD)/cov
+COVERAGE_VERILATOR := $(VERILATOR) --coverage-line --coverage-user --output-split 20000 \
+  --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 coverage:
-	$(MAKE) $(addprefix bench-,$(BENCHES)) BUILD=$(COVERAGE_BUILD) \
-	  VERILATOR_TB_FLAGS='$(VERILATOR_TB_FLAGS) --coverage-line --coverage-user'
+	$(MAKE) $(addprefix bench-,$(BENCHES)) BUILD=$(COVERAGE_BUILD) TB_OPT=-O1 \
+	  VERILATOR='$(COVERAGE_VERILATOR)'
 	rm -rf $(COVERAGE_BUILD)/data && mkdir -p $(COVERAGE_BUILD)/data
-	-python3 dv/run_tests.py --build $(COVERAGE_BUILD) --coverage $(COVERAGE_BUILD)/data dv/tests.list
+	python3 dv/run_tests.py --build $(COVERAGE_BUILD) --coverage $(COVERAGE_BUILD)/data \
+	  --timeout 2400 dv/tests.list
 	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/data/*.dat
-	verilator_coverage --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat
-	python3 dv/coverage_report.py $(COVERAGE_BUILD)/merged.info dv/coverage_exclusions.txt dv/known_misses.txt
+	verilator_coverage --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/data/*.dat
+	python3 dv/coverage_report.py $(COVERAGE_BUILD)/merged.info dv/coverage_exclusions.txt \
+	  dv/known_misses.txt $(COVERAGE_BUILD)/merged.dat
 
 # Deliberate one-line faults from dv/mutants.tsv, each on a copy of the RTL
 mutants:

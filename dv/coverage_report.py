@@ -6,6 +6,24 @@ from collections import defaultdict
 TARGET = 90.0
 
 
+def cover_points(path):
+    """Hit counts of the cover properties in a merged Verilator coverage file."""
+    points = {}
+    with open(path, encoding="latin-1") as data:
+        for row in data:
+            if not row.startswith("C '"):
+                continue
+            key, count = row[3:].rsplit("' ", 1)
+            fields = dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
+            if fields.get("t") != "user" or ".u_cover" not in fields.get("h", ""):
+                continue
+            name = fields["h"].split(".u_cover", 1)[1].lstrip(".")
+            name = name.replace("__BRA__", "[").replace("__KET__", "]")
+            name = f"{name}.{fields.get('o', '')}".strip(".")
+            points[name] = points.get(name, 0) + int(count)
+    return points
+
+
 def main():
     info, exclusions = sys.argv[1], sys.argv[2]
     known_miss = False
@@ -57,7 +75,18 @@ def main():
     else:
         branch_percent = 0.0
         print("branches: none reported, which counts as a miss")
-    if line_percent >= TARGET and branch_percent >= TARGET:
+    covers_met = True
+    if len(sys.argv) > 4:
+        points = cover_points(sys.argv[4])
+        missed = sorted(name for name, hits in points.items()
+                        if not hits and f"cover:{name}" not in excluded)
+        print(f"cover points: {len(points) - len(missed)}/{len(points)} hit or excluded")
+        for name in missed:
+            print(f"  not hit: {name}")
+        covers_met = bool(points) and not missed
+        if not points:
+            print("cover points: none in the coverage data, which counts as a miss")
+    if line_percent >= TARGET and branch_percent >= TARGET and covers_met:
         return 0
     if known_miss:
         print("coverage below target: listed as a missed target in dv/known_misses.txt")

@@ -32,5 +32,8 @@ int main(int argc, char** argv) {
   found->second(bench);
   if (context->gotError()) tb_fail("an assertion fired");
   printf("PASS %s after %llu cycles\n", name.c_str(), (unsigned long long)bench.cycle);
+#if VM_COVERAGE
+  context->coveragep()->write(context->coverageFilename());
+#endif
   return 0;
 }

@@ -1,0 +1,176 @@
+// Cover points of the verification plan, bound into mtc_top
+module mtc_cover
+  import mtc_pkg::*;
+(
+  input logic                         clk_i,
+  input logic                         rst_ni,
+  input logic                         rst_n,
+
+  input logic                         host_arvalid_i,
+  input logic                         host_arready_o,
+  input logic [7:0]                   host_arlen_i,
+  input logic [2:0]                   host_arsize_i,
+  input logic [1:0]                   host_arburst_i,
+  input logic                         host_awvalid_i,
+  input logic                         host_awready_o,
+  input logic [7:0]                   host_awlen_i,
+  input logic [2:0]                   host_awsize_i,
+  input logic [1:0]                   host_awburst_i,
+  input logic                         host_rvalid_o,
+  input logic                         host_rready_i,
+  input logic                         host_rlast_o,
+
+  input logic                         far_arvalid_o,
+  input logic                         far_arready_i,
+  input logic [FarIdW-1:0]            far_arid_o,
+  input logic                         far_rvalid_i,
+  input logic                         far_rready_o,
+  input logic                         far_rlast_i,
+  input logic [FarIdW-1:0]            far_rid_i,
+  input logic [1:0]                   far_rresp_i,
+
+  input meta_rsp_t                    host_meta_rsp,
+  input meta_rsp_t                    mig_meta_rsp,
+  input meta_wake_t                   meta_wake,
+  input near_req_t [3:0]              near_src_req,
+  input near_rsp_t [3:0]              near_src_rsp,
+  input err_report_t [ErrSources-1:0] err_reports,
+  input decode_done_t                 decomp_done,
+  input mig_events_t                  mig_events,
+  input logic [Jobs-1:0]              job_slot_free
+);
+  localparam int unsigned FarIds = 2 ** FarIdW;
+
+  logic ar_fire;
+  logic aw_fire;
+
+  assign ar_fire = host_arvalid_i && host_arready_o;
+  assign aw_fire = host_awvalid_i && host_awready_o;
+
+  // Burst types and sizes
+  for (genvar burst = 0; burst < 3; burst++) begin : g_burst
+    for (genvar size = 0; size < 7; size++) begin : g_size
+      c_read: cover property (@(posedge clk_i)
+        ar_fire && host_arburst_i == burst && host_arsize_i == size);
+      c_write: cover property (@(posedge clk_i)
+        aw_fire && host_awburst_i == burst && host_awsize_i == size);
+    end
+  end
+
+  c_arlen_255: cover property (@(posedge clk_i) ar_fire && host_arlen_i == 8'd255);
+  c_awlen_255: cover property (@(posedge clk_i) aw_fire && host_awlen_i == 8'd255);
+
+  // Metadata answers
+  c_meta_hit: cover property (@(posedge clk_i)
+    host_meta_rsp.valid && host_meta_rsp.status == MetaStatOk);
+  c_meta_job: cover property (@(posedge clk_i)
+    host_meta_rsp.valid && host_meta_rsp.status == MetaStatJob);
+  c_meta_failed: cover property (@(posedge clk_i)
+    host_meta_rsp.valid && host_meta_rsp.status == MetaStatFailed);
+  c_meta_aborted: cover property (@(posedge clk_i)
+    mig_meta_rsp.valid && mig_meta_rsp.status == MetaStatAborted);
+  c_meta_writeback: cover property (@(posedge clk_i)
+    near_src_req[NearSrcMeta].aw_valid && near_src_rsp[NearSrcMeta].aw_ready);
+
+  // Retry reasons, from the host or the migration engine
+  for (genvar reason = 0; reason < 8; reason++) begin : g_retry
+    c_retry: cover property (@(posedge clk_i)
+      (host_meta_rsp.valid && host_meta_rsp.status == MetaStatRetry &&
+       host_meta_rsp.reason == reason) ||
+      (mig_meta_rsp.valid && mig_meta_rsp.status == MetaStatRetry &&
+       mig_meta_rsp.reason == reason));
+  end
+
+  // Wake-ups
+  c_wake_fill: cover property (@(posedge clk_i) meta_wake.fill_valid);
+  c_wake_fill_job: cover property (@(posedge clk_i) meta_wake.fill_job_valid);
+  c_wake_mshr: cover property (@(posedge clk_i) meta_wake.mshr_free);
+  c_wake_set: cover property (@(posedge clk_i) meta_wake.set_valid);
+  c_wake_unlock: cover property (@(posedge clk_i) meta_wake.unlock_valid);
+  c_wake_frame: cover property (@(posedge clk_i) meta_wake.frame_free);
+
+  // Error codes
+  logic [31:0] err_seen;
+
+  always_comb begin
+    err_seen = '0;
+    for (int unsigned source = 0; source < ErrSources; source++) begin
+      if (err_reports[source].valid) err_seen[err_reports[source].code] = 1'b1;
+    end
+  end
+
+  for (genvar code = 1; code <= ErrFmtLengthField; code++) begin : g_err
+    c_logged: cover property (@(posedge clk_i) err_seen[code]);
+  end
+
+  for (genvar code = ErrCrc; code <= ErrFarSlverr; code++) begin : g_decode
+    c_ended: cover property (@(posedge clk_i) decomp_done.valid && decomp_done.code == code);
+  end
+  c_decode_length: cover property (@(posedge clk_i)
+    decomp_done.valid && decomp_done.code == ErrFmtLengthField);
+  c_decode_clean: cover property (@(posedge clk_i)
+    decomp_done.valid && decomp_done.code == ErrNone);
+
+  // Far tier errors
+  c_far_slverr_last: cover property (@(posedge clk_i)
+    far_rvalid_i && far_rready_o && far_rlast_i && far_rresp_i == RespSlverr);
+  c_far_slverr_mid: cover property (@(posedge clk_i)
+    far_rvalid_i && far_rready_o && !far_rlast_i && far_rresp_i == RespSlverr);
+
+  // Far reads of four jobs in flight, and beats out of issue order
+  logic [FarIds-1:0] far_busy_q;
+  logic [FarIdW-1:0] far_last_issued_q;
+  int unsigned       far_busy_count;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      far_busy_q        <= '0;
+      far_last_issued_q <= '0;
+    end else begin
+      if (far_arvalid_o && far_arready_i) begin
+        far_busy_q[far_arid_o] <= 1'b1;
+        far_last_issued_q      <= far_arid_o;
+      end
+      if (far_rvalid_i && far_rready_o && far_rlast_i) far_busy_q[far_rid_i] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    far_busy_count = 0;
+    for (int unsigned id = 0; id < FarIds; id++) far_busy_count += int'(far_busy_q[id]);
+  end
+
+  c_far_four_ids: cover property (@(posedge clk_i) far_busy_count >= Jobs);
+  c_far_reordered: cover property (@(posedge clk_i)
+    far_rvalid_i && far_busy_count >= 2 && far_rid_i == far_last_issued_q);
+  c_jobs_full: cover property (@(posedge clk_i) rst_n && job_slot_free == '0);
+
+  // Migration outcomes
+  c_promotion: cover property (@(posedge clk_i) mig_events.promotion);
+  c_demotion: cover property (@(posedge clk_i) mig_events.demotion);
+  c_zero_page: cover property (@(posedge clk_i) mig_events.zero_page);
+  c_incompressible: cover property (@(posedge clk_i) mig_events.incompressible);
+  c_aborted: cover property (@(posedge clk_i) mig_events.aborted);
+  c_empty_ring: cover property (@(posedge clk_i) mig_events.empty_ring);
+  c_serve: cover property (@(posedge clk_i) mig_events.serve);
+  c_preempt: cover property (@(posedge clk_i) mig_events.preempt);
+
+  // Reset in mid-traffic, and an access in the first cycle after reset
+  logic [7:0] reads_open_q;
+  logic       in_reset_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      reads_open_q <= '0;
+    end else begin
+      reads_open_q <= reads_open_q + 8'(ar_fire) - 8'(host_rvalid_o && host_rready_i && host_rlast_o);
+    end
+    in_reset_q <= !rst_n;
+  end
+
+  c_reset_mid_traffic: cover property (@(posedge clk_i) !rst_ni && reads_open_q != '0);
+  c_read_after_reset: cover property (@(posedge clk_i) in_reset_q && rst_n && ar_fire);
+  c_write_after_reset: cover property (@(posedge clk_i) in_reset_q && rst_n && aw_fire);
+endmodule
+
+bind mtc_top mtc_cover u_cover (.*);
