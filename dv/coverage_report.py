@@ -15,11 +15,12 @@ def cover_points(path):
                 continue
             key, count = row[3:].rsplit("' ", 1)
             fields = dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
-            if fields.get("t") != "user" or ".u_cover" not in fields.get("h", ""):
+            if fields.get("t") == "covergroup":
+                name = fields["h"]
+            elif fields.get("t") == "user" and ".u_cover." in fields.get("h", ""):
+                name = fields["h"].split(".u_cover.", 1)[1]
+            else:
                 continue
-            name = fields["h"].split(".u_cover", 1)[1].lstrip(".")
-            name = name.replace("__BRA__", "[").replace("__KET__", "]")
-            name = f"{name}.{fields.get('o', '')}".strip(".")
             points[name] = points.get(name, 0) + int(count)
     return points
 

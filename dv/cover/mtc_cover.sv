@@ -48,14 +48,28 @@ module mtc_cover
   assign aw_fire = host_awvalid_i && host_awready_o;
 
   // Burst types and sizes
-  for (genvar burst = 0; burst < 3; burst++) begin : g_burst
-    for (genvar size = 0; size < 7; size++) begin : g_size
-      c_read: cover property (@(posedge clk_i)
-        ar_fire && host_arburst_i == burst && host_arsize_i == size);
-      c_write: cover property (@(posedge clk_i)
-        aw_fire && host_awburst_i == burst && host_awsize_i == size);
-    end
-  end
+  covergroup cg_read_burst @(posedge clk_i);
+    cp_burst: coverpoint host_arburst_i iff (ar_fire) {
+      bins fixed = {BurstFixed};
+      bins incr = {BurstIncr};
+      bins wrap = {BurstWrap};
+    }
+    cp_size: coverpoint host_arsize_i iff (ar_fire) {bins size[] = {[0 : 6]};}
+    x_burst_size: cross cp_burst, cp_size;
+  endgroup
+
+  covergroup cg_write_burst @(posedge clk_i);
+    cp_burst: coverpoint host_awburst_i iff (aw_fire) {
+      bins fixed = {BurstFixed};
+      bins incr = {BurstIncr};
+      bins wrap = {BurstWrap};
+    }
+    cp_size: coverpoint host_awsize_i iff (aw_fire) {bins size[] = {[0 : 6]};}
+    x_burst_size: cross cp_burst, cp_size;
+  endgroup
+
+  cg_read_burst  read_burst_cov = new();
+  cg_write_burst write_burst_cov = new();
 
   c_arlen_255: cover property (@(posedge clk_i) ar_fire && host_arlen_i == 8'd255);
   c_awlen_255: cover property (@(posedge clk_i) aw_fire && host_awlen_i == 8'd255);
@@ -73,13 +87,29 @@ module mtc_cover
     near_src_req[NearSrcMeta].aw_valid && near_src_rsp[NearSrcMeta].aw_ready);
 
   // Retry reasons, from the host or the migration engine
-  for (genvar reason = 0; reason < 8; reason++) begin : g_retry
-    c_retry: cover property (@(posedge clk_i)
-      (host_meta_rsp.valid && host_meta_rsp.status == MetaStatRetry &&
-       host_meta_rsp.reason == reason) ||
-      (mig_meta_rsp.valid && mig_meta_rsp.status == MetaStatRetry &&
-       mig_meta_rsp.reason == reason));
-  end
+  logic          host_retry;
+  logic          mig_retry;
+
+  assign host_retry = host_meta_rsp.valid && host_meta_rsp.status == MetaStatRetry;
+  assign mig_retry  = mig_meta_rsp.valid && mig_meta_rsp.status == MetaStatRetry;
+
+  covergroup cg_retry @(posedge clk_i);
+    cp_host: coverpoint host_meta_rsp.reason iff (host_retry) {
+      bins miss = {RetryMiss};
+      bins mshr_full = {RetryMshrFull};
+      bins set_busy = {RetrySetBusy};
+      bins locked = {RetryLocked};
+      bins no_lock = {RetryNoLock};
+      bins set_pinned = {RetrySetPinned};
+      bins no_frame = {RetryNoFrame};
+    }
+    cp_migrate: coverpoint mig_meta_rsp.reason iff (mig_retry) {
+      bins miss = {RetryMiss};
+      bins locked = {RetryLocked};
+    }
+  endgroup
+
+  cg_retry retry_cov = new();
 
   // Wake-ups
   c_wake_fill: cover property (@(posedge clk_i) meta_wake.fill_valid);
@@ -89,27 +119,32 @@ module mtc_cover
   c_wake_unlock: cover property (@(posedge clk_i) meta_wake.unlock_valid);
   c_wake_frame: cover property (@(posedge clk_i) meta_wake.frame_free);
 
-  // Error codes
-  logic [31:0] err_seen;
+  // Error codes, one source a cycle
+  logic      err_valid;
+  err_code_e err_code;
 
   always_comb begin
-    err_seen = '0;
-    for (int unsigned source = 0; source < ErrSources; source++) begin
-      if (err_reports[source].valid) err_seen[err_reports[source].code] = 1'b1;
+    err_valid = 1'b0;
+    err_code  = ErrNone;
+    for (int source = ErrSources - 1; source >= 0; source--) begin
+      if (err_reports[source].valid) begin
+        err_valid = 1'b1;
+        err_code  = err_reports[source].code;
+      end
     end
   end
 
-  for (genvar code = 1; code <= ErrFmtLengthField; code++) begin : g_err
-    c_logged: cover property (@(posedge clk_i) err_seen[code]);
-  end
+  covergroup cg_errors @(posedge clk_i);
+    cp_logged: coverpoint err_code iff (err_valid) {
+      bins code[] = {[ErrMetaCorrected : ErrFmtLengthField]};
+    }
+    cp_decoded: coverpoint decomp_done.code iff (decomp_done.valid) {
+      bins clean = {ErrNone};
+      bins code[] = {[ErrCrc : ErrFarSlverr], ErrFmtLengthField};
+    }
+  endgroup
 
-  for (genvar code = ErrCrc; code <= ErrFarSlverr; code++) begin : g_decode
-    c_ended: cover property (@(posedge clk_i) decomp_done.valid && decomp_done.code == code);
-  end
-  c_decode_length: cover property (@(posedge clk_i)
-    decomp_done.valid && decomp_done.code == ErrFmtLengthField);
-  c_decode_clean: cover property (@(posedge clk_i)
-    decomp_done.valid && decomp_done.code == ErrNone);
+  cg_errors errors_cov = new();
 
   // Far tier errors
   c_far_slverr_last: cover property (@(posedge clk_i)
