@@ -1,6 +1,8 @@
 #include <lz4.h>
 
 #include <algorithm>
+#include <cstdio>
+#include <string>
 
 #include "mtc_regs.h"
 #include "tests.h"
@@ -145,11 +147,69 @@ TOP_TEST(perf_far_latency) {
   bench.start();
   full_speed_host(bench);
 
+  // Port timestamps of one read: metadata fill, far AR, first and last far
+  // beat, and the frame write of line 63
+  struct Marks {
+    uint64_t fill = 0, far_ar = 0, far_first = 0, far_last = 0, line = 0;
+  } marks;
+  bench.near.on_last_r = [&](uint8_t id, uint64_t, unsigned) {
+    if ((id >> 6) == 0) marks.fill = tb_cycle();
+  };
+  bench.near.on_aw = [&](uint8_t id, uint64_t addr, unsigned) {
+    if ((id >> 6) == 3 && addr % 4096 == 4096 - 64) marks.line = tb_cycle();
+  };
+  bench.far.on_ar = [&](uint8_t, uint64_t, unsigned) {
+    if (!marks.far_ar) marks.far_ar = tb_cycle();
+  };
+  bench.far.on_first_r = [&](uint8_t, uint64_t, uint64_t) {
+    if (!marks.far_first) marks.far_first = tb_cycle();
+  };
+  bench.far.on_last_r = [&](uint8_t, uint64_t, unsigned) { marks.far_last = tb_cycle(); };
+
+  // Stages in order: AR to fill, fill to far AR, far AR to first beat, first
+  // beat to line 63 written, last beat to line 63 written, line 63 to R
+  constexpr unsigned kStages = 6;
+  static const char* const stage_names[kStages] = {"AR to fill", "fill to far AR", "far AR to first beat",
+                                                    "first beat to line 63", "last beat to line 63",
+                                                    "line 63 to R"};
+  struct Split {
+    std::vector<uint64_t> stage[kStages];
+    uint64_t worst = 0;
+    uint64_t worst_stage[kStages] = {};
+  } split_hit, split_miss;
+
+  Split* split = nullptr;
   auto measure = [&](uint64_t page) {
     auto read = line_read(uint8_t(page), page, 63, 1);
+    marks = Marks{};
     bench.host.push(read);
     bench.drain();
-    return read->first_cycle - read->accept_cycle;
+    uint64_t total = read->first_cycle - read->accept_cycle;
+    if (split && marks.far_ar && marks.line) {
+      uint64_t fill = marks.fill > read->accept_cycle ? marks.fill : read->accept_cycle;
+      uint64_t values[kStages] = {fill - read->accept_cycle, marks.far_ar - fill, marks.far_first - marks.far_ar,
+                                  marks.line - marks.far_first, marks.line - marks.far_last,
+                                  read->first_cycle - marks.line};
+      for (unsigned i = 0; i < kStages; i++) split->stage[i].push_back(values[i]);
+      if (total >= split->worst) {
+        split->worst = total;
+        std::copy(values, values + kStages, split->worst_stage);
+      }
+    }
+    return total;
+  };
+  auto print_split = [&](const char* what, const Split& figures) {
+    std::string text;
+    for (unsigned i = 0; i < kStages; i++) {
+      const auto& values = figures.stage[i];
+      char part[96];
+      std::snprintf(part, sizeof part, "%s%s %llu/%llu/%llu", i ? ", " : "", stage_names[i],
+                    (unsigned long long)median(values),
+                    (unsigned long long)(values.empty() ? 0 : *std::max_element(values.begin(), values.end())),
+                    (unsigned long long)figures.worst_stage[i]);
+      text += part;
+    }
+    tb_note("perf_far_latency: %s, median/max/in the slowest read: %s", what, text.c_str());
   };
   struct Figures {
     std::vector<uint64_t> all, elf, python;
@@ -181,12 +241,22 @@ TOP_TEST(perf_far_latency) {
     bench.model.release(page, bench.cycle);
   }
   bench.run_until([&] { return bench.apb_read(MTC_FREE_FRAMES) == near_pages; }, 20000, "released frames to return");
+  split = &split_hit;
   for (auto& [page, kind] : warm_pages) promote_hit.add(kind, measure(page));
+  split = &split_miss;
   for (auto& [page, kind] : cold_pages) promote_miss.add(kind, measure(page));
+  split = nullptr;
+  bench.near.on_last_r = nullptr;
+  bench.near.on_aw = nullptr;
+  bench.far.on_ar = nullptr;
+  bench.far.on_first_r = nullptr;
+  bench.far.on_last_r = nullptr;
 
   serve_hit.print("serve job, metadata hit");
   promote_hit.print("promotion, metadata hit");
   promote_miss.print("promotion, metadata miss");
+  print_split("promotion, metadata hit", split_hit);
+  print_split("promotion, metadata miss", split_miss);
   auto counters = bench.read_counters();
   tb_note("perf_far_latency: SERVE %u PROMOTION %u", counters[MTC_CNT_SERVE], counters[MTC_CNT_PROMOTION]);
   TB_CHECK(counters[MTC_CNT_SERVE] >= warm_pages.size(), "the warm-up reads were not served");
