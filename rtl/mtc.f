@@ -35,6 +35,7 @@ rtl/decomp/mtc_decomp_pkg.sv
 rtl/decomp/mtc_decomp_stream.sv
 rtl/decomp/mtc_decomp_parser.sv
 rtl/decomp/mtc_decomp_seq_queue.sv
+rtl/decomp/mtc_decomp_select.sv
 rtl/decomp/mtc_decomp_exec.sv
 rtl/decomp/mtc_decomp.sv
 rtl/alloc/mtc_alloc_layout.sv

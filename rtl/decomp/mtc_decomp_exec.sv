@@ -1,10 +1,11 @@
 // Sequence executor. Each cycle it plans one 16-byte output beat from the
 // current sequence and, while each one ends inside the beat, up to two more.
-// It reads one 64-byte literal window and one match source per sequence, and in
-// the next cycle assembles the beat into a 128-byte flop history. Whole
-// 16-byte words go from the history into the page buffer (even and odd banks,
-// one pair per match read port), and bytes not yet written are forwarded from
-// the history. A short offset repeats its source with the offset as period.
+// The next stage reads one 64-byte literal window and one match source per
+// sequence and resolves every byte to a literal, a port or an earlier byte of
+// the same beat, so a merged match may copy bytes the beat itself produces.
+// The last stage assembles the beat into a 128-byte flop history, from which
+// whole 16-byte words go into the page buffer (even and odd banks, one pair
+// per match read port) while bytes not yet written are forwarded.
 module mtc_decomp_exec
   import mtc_pkg::*;
   import mtc_decomp_pkg::*;
@@ -35,42 +36,10 @@ module mtc_decomp_exec
   localparam int unsigned WordIdxW = $clog2(PageWords);
   localparam int unsigned BankDepth = PageWords / 2;
   localparam int unsigned BankAddrW = $clog2(BankDepth);
-  localparam int unsigned ByteIdxW = $clog2(BeatOut);
-  localparam int unsigned CountW = ByteIdxW + 1;
-  localparam int unsigned LitWindow = 2 * FarBeatBytes;
-  localparam int unsigned LitIdxW = $clog2(LitWindow);
-  localparam int unsigned Merges = 2;
-  localparam int unsigned Ports = Merges + 1;
+  localparam int unsigned Merges = BeatSeqs - 1;
+  localparam int unsigned Ports = BeatSeqs;
 
   localparam logic [PosW-1:0] PageEnd = PosW'(PageBytes);
-
-  // Index table for repeating a short match: entry [offset][j] is j mod offset
-  typedef logic [BeatOut-1:0][BeatOut-1:0][ByteIdxW-1:0] mod_table_t;
-
-  function automatic mod_table_t build_mod_table();
-    mod_table_t table_value;
-    for (int unsigned period = 0; period < BeatOut; period++) begin
-      for (int unsigned j = 0; j < BeatOut; j++) begin
-        table_value[period][j] = (period == 0) ? ByteIdxW'(j) : ByteIdxW'(j % period);
-      end
-    end
-    return table_value;
-  endfunction
-
-  localparam mod_table_t ModTable = build_mod_table();
-
-  // Byte sources of one output beat: the literal window or a match port
-  typedef enum logic [1:0] {
-    FromLit,
-    FromPortA,
-    FromPortB,
-    FromPortC
-  } byte_src_e;
-
-  typedef struct packed {
-    byte_src_e          src;
-    logic [LitIdxW-1:0] index;
-  } byte_sel_t;
 
   // Current sequence
   logic                       busy_q;
@@ -86,69 +55,65 @@ module mtc_decomp_exec
   // Beat plan
   logic                       stall;
   logic                       plan;
-  logic      [    CountW-1:0] lit_count;
-  logic      [    CountW-1:0] match_count;
-  logic      [    CountW-1:0] room;
-  logic      [    CountW-1:0] used;
+  logic      [    BeatCountW-1:0] lit_count;
+  logic      [    BeatCountW-1:0] match_count;
+  logic      [    BeatCountW-1:0] room;
+  logic      [    BeatCountW-1:0] used;
   logic      [      PosW-1:0] base;
   logic                       finish;
-  byte_sel_t [   BeatOut-1:0] sel;
 
   assign stall = (32'(op_q) + 32'(BeatOut)) > 32'({lines_q, 6'd0}) + 32'(2 * LineBytes);
   assign plan  = busy_q && !stall;
 
   always_comb begin
-    lit_count = (lit_left_q >= PosW'(BeatOut)) ? CountW'(BeatOut) : CountW'(lit_left_q);
-    room = CountW'(BeatOut) - lit_count;
-    match_count = (match_left_q >= PosW'(room)) ? room : CountW'(match_left_q);
+    lit_count = (lit_left_q >= PosW'(BeatOut)) ? BeatCountW'(BeatOut) : BeatCountW'(lit_left_q);
+    room = BeatCountW'(BeatOut) - lit_count;
+    match_count = (match_left_q >= PosW'(room)) ? room : BeatCountW'(match_left_q);
     used = lit_count + match_count;
     base = op_q + PosW'(lit_count) - PosW'(offset_q);
     finish = (lit_left_q == PosW'(lit_count)) && (match_left_q == PosW'(match_count));
   end
 
   // Sequences merged behind the current one. Their literals must lie in the
-  // same 64-byte literal window, and their match sources before the beat, so
-  // no byte of the beat depends on another sequence's output.
+  // same 64-byte literal window. A match may take its source from the beat
+  // itself, which the select stage resolves.
   typedef struct packed {
     logic                  finish;
     logic [StreamLenW-1:0] rel;
-    logic [CountW-1:0]     lit_count;
-    logic [CountW-1:0]     match_count;
-    logic [CountW-1:0]     match_start;
-    logic [CountW-1:0]     stop;
+    logic [BeatCountW-1:0]     lit_count;
+    logic [BeatCountW-1:0]     match_count;
+    logic [BeatCountW-1:0]     match_start;
+    logic [BeatCountW-1:0]     stop;
     logic [PosW-1:0]       base;
   } merge_t;
 
-  function automatic merge_t merge_share(
-      input logic open, input logic [CountW-1:0] start, input logic valid, input decomp_seq_t seq,
-      input logic [StreamLenW-1:0] window_base, input logic [PosW-1:0] op);
+  function automatic merge_t merge_share(input logic [BeatCountW-1:0] start, input logic valid,
+                                         input logic [StreamLenW-1:0] lit_src,
+                                         input logic [PosW-1:0] lit_len,
+                                         input logic [PosW-1:0] match_len,
+                                         input logic [StreamLenW-1:0] window_base);
     merge_t              share;
     logic                take;
     logic   [ LitIdxW:0] window;
-    logic   [CountW-1:0] room_left;
-    logic   [CountW-1:0] reach;
+    logic   [BeatCountW-1:0] room_left;
 
-    take = open && valid && (start != CountW'(BeatOut));
-    share.rel = seq.lit_src - window_base;
+    take = valid && (start != BeatCountW'(BeatOut));
+    share.rel = lit_src - window_base;
     window    = (share.rel >= StreamLenW'(LitWindow))
               ? '0 : (LitIdxW+1)'(LitWindow) - (LitIdxW+1)'(share.rel);
-    room_left = CountW'(BeatOut) - start;
+    room_left = BeatCountW'(BeatOut) - start;
     share.lit_count = room_left;
-    if (seq.lit_len < PosW'(share.lit_count)) share.lit_count = CountW'(seq.lit_len);
-    if (window < (LitIdxW + 1)'(share.lit_count)) share.lit_count = CountW'(window);
+    if (lit_len < PosW'(share.lit_count)) share.lit_count = BeatCountW'(lit_len);
+    if (window < (LitIdxW + 1)'(share.lit_count)) share.lit_count = BeatCountW'(window);
     if (!take) share.lit_count = '0;
     share.match_start = start + share.lit_count;
-    reach = (seq.offset > OffsetW'(share.match_start))
-          ? ((seq.offset >= OffsetW'(BeatOut)) ? CountW'(BeatOut)
-                                               : CountW'(seq.offset) - share.match_start)
-          : '0;
     share.match_count = room_left - share.lit_count;
-    if (seq.match_len < PosW'(share.match_count)) share.match_count = CountW'(seq.match_len);
-    if (reach < share.match_count) share.match_count = reach;
-    if (PosW'(share.lit_count) != seq.lit_len || !take) share.match_count = '0;
+    if (match_len < PosW'(share.match_count)) share.match_count = BeatCountW'(match_len);
+    if (PosW'(share.lit_count) != lit_len || !take) share.match_count = '0;
     share.stop = share.match_start + share.match_count;
-    share.base = op + PosW'(share.match_start) - PosW'(seq.offset);
-    share.finish = take && (PosW'(share.lit_count) == seq.lit_len) && (PosW'(share.match_count) == seq.match_len);
+    share.base = '0;
+    share.finish = take && (PosW'(share.lit_count) == lit_len)
+                && (PosW'(share.match_count) == match_len);
     return share;
   endfunction
 
@@ -156,13 +121,12 @@ module mtc_decomp_exec
   merge_t                                  merge_b;
   merge_t                                  merge_c;
   logic   [    Merges-1:0][StreamLenW-1:0] merge_rel;
-  logic   [    Merges-1:0][    CountW-1:0] merge_lit;
-  logic   [    Merges-1:0][    CountW-1:0] merge_match;
-  logic   [    Merges-1:0][    CountW-1:0] merge_match_start;
+  logic   [    Merges-1:0][    BeatCountW-1:0] merge_lit;
+  logic   [    Merges-1:0][    BeatCountW-1:0] merge_match;
+  logic   [    Merges-1:0][    BeatCountW-1:0] merge_match_start;
   logic   [    Merges-1:0][      PosW-1:0] merge_base;
   logic   [    Merges-1:0]                 merge_finish;
-  logic   [    Merges-1:0][    CountW-1:0] merge_start;
-  logic   [    CountW-1:0]                 total;
+  logic   [    BeatCountW-1:0]                 total;
 
   assign window_base = {lit_ptr_q[StreamLenW-1:5], 5'd0};
 
@@ -174,10 +138,20 @@ module mtc_decomp_exec
 
   for (genvar start = 0; start <= BeatOut; start++) begin : g_option
     assign option_b[start] = merge_share(
-        1'b1, CountW'(start), seq_valid_i[0], seq_i[0], window_base, op_q
+        BeatCountW'(start),
+        seq_valid_i[0],
+        seq_i[0].lit_src,
+        seq_i[0].lit_len,
+        seq_i[0].match_len,
+        window_base
     );
     assign option_c[start] = merge_share(
-        1'b1, CountW'(start), seq_valid_i[1], seq_i[1], window_base, op_q
+        BeatCountW'(start),
+        seq_valid_i[1],
+        seq_i[1].lit_src,
+        seq_i[1].lit_len,
+        seq_i[1].match_len,
+        window_base
     );
   end
 
@@ -209,45 +183,7 @@ module mtc_decomp_exec
   assign merge_match_start = {merge_c.match_start, merge_b.match_start};
   assign merge_base = {merge_c.base, merge_b.base};
   assign merge_finish = {merge_c.finish, merge_b.finish};
-  assign merge_start = {merge_b.stop, used};
   assign total = merge_c.stop;
-
-
-  for (genvar k = 0; k < BeatOut; k++) begin : g_sel
-    logic [ByteIdxW-1:0] j;
-    logic [ByteIdxW-1:0] phase;
-    logic [    CountW:0] rel;
-
-    assign j = ByteIdxW'(CountW'(k) - lit_count);
-    assign phase = (offset_q < OffsetW'(BeatOut)) ? ModTable[offset_q[ByteIdxW-1:0]][j] : j;
-    // Source position relative to the beat start, lit_count - offset + phase, is
-    // non-negative only for a short offset reaching into this beat's literals
-    assign rel = (CountW + 1)'(lit_count) + (CountW + 1)'(phase) - (CountW + 1)'(offset_q[ByteIdxW:0]);
-
-    always_comb begin
-      if (CountW'(k) < lit_count) begin
-        sel[k] = '{src: FromLit, index: LitIdxW'(lit_ptr_q[4:0]) + LitIdxW'(k)};
-      end else if (CountW'(k) < used && offset_q < OffsetW'(BeatOut) && !rel[CountW]) begin
-        sel[k] = '{src: FromLit, index: LitIdxW'(lit_ptr_q[4:0]) + LitIdxW'(rel)};
-      end else if (CountW'(k) < used) begin
-        sel[k] = '{src: FromPortA, index: LitIdxW'(phase)};
-      end else if (CountW'(k) < merge_match_start[0]) begin
-        sel[k] = '{
-            src: FromLit,
-            index: LitIdxW'(merge_rel[0]) + LitIdxW'(CountW'(k) - merge_start[0])
-        };
-      end else if (CountW'(k) < merge_start[1]) begin
-        sel[k] = '{src: FromPortB, index: LitIdxW'(CountW'(k) - merge_match_start[0])};
-      end else if (CountW'(k) < merge_match_start[1]) begin
-        sel[k] = '{
-            src: FromLit,
-            index: LitIdxW'(merge_rel[1]) + LitIdxW'(CountW'(k) - merge_start[1])
-        };
-      end else begin
-        sel[k] = '{src: FromPortC, index: LitIdxW'(CountW'(k) - merge_match_start[1])};
-      end
-    end
-  end
 
   // Sequences used up this cycle, and the one left as current
   decomp_seq_t rest;
@@ -282,9 +218,6 @@ module mtc_decomp_exec
     end
   end
 
-  assign lit_read_o = plan && ((lit_count != '0) || (merge_lit != '0));
-  assign lit_word_o = StreamBeatW'(lit_ptr_q >> 5);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
@@ -315,9 +248,80 @@ module mtc_decomp_exec
     end
   end
 
+  // Spans of the planned beat
+  beat_span_t [    Ports-1:0]           span;
+  logic       [    Ports-1:0]           plan_read;
+  logic       [    Ports-1:0][PosW-1:0] plan_base;
+  logic       [    Ports-1:0][OffsetW-1:0] span_offset;
+
+  assign span_offset = {seq_i[1].offset, seq_i[0].offset, offset_q};
+  assign span[0].lit_start = '0;
+  assign span[0].match_start = lit_count;
+  assign span[0].stop = used;
+  assign span[0].lit_index = LitIdxW'(lit_ptr_q[4:0]);
+  assign span[1].lit_start = used;
+  assign span[1].match_start = merge_b.match_start;
+  assign span[1].stop = merge_b.stop;
+  assign span[1].lit_index = LitIdxW'(merge_b.rel);
+  assign span[2].lit_start = merge_b.stop;
+  assign span[2].match_start = merge_c.match_start;
+  assign span[2].stop = merge_c.stop;
+  assign span[2].lit_index = LitIdxW'(merge_c.rel);
+
+  for (genvar port = 0; port < Ports; port++) begin : g_span
+    assign span[port].reach = (span_offset[port] >= OffsetW'(BeatOut))
+                            ? BeatCountW'(BeatOut) : BeatCountW'(span_offset[port]);
+  end
+
+  assign plan_read = {merge_match[1] != '0, merge_match[0] != '0, match_count != '0};
+  assign plan_base = {merge_base, base};
+
+  // Select stage: literal and page reads, byte selects
+  logic                                 s2_valid_q;
+  logic                                 s2_lit_read_q;
+  logic       [StreamBeatW-1:0]         s2_lit_word_q;
+  logic       [       PosW-1:0]         s2_op_q;
+  logic       [     BeatCountW-1:0]         s2_count_q;
+  logic       [      Ports-1:0]         s2_read_q;
+  logic       [      Ports-1:0][PosW-1:0] s2_base_q;
+  beat_span_t [      Ports-1:0]         s2_span_q;
+  byte_sel_t  [    BeatOut-1:0]         s2_sel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q    <= 1'b0;
+      s2_lit_read_q <= 1'b0;
+      s2_lit_word_q <= '0;
+      s2_op_q       <= '0;
+      s2_count_q    <= '0;
+      s2_read_q     <= '0;
+      s2_base_q     <= '0;
+      s2_span_q     <= '0;
+    end else begin
+      s2_valid_q    <= plan && !start_i && !stop_i;
+      s2_lit_read_q <= plan && ((lit_count != '0) || (merge_lit != '0));
+      s2_lit_word_q <= StreamBeatW'(lit_ptr_q >> 5);
+      s2_op_q       <= op_q;
+      s2_count_q    <= total;
+      s2_read_q     <= plan ? plan_read : '0;
+      s2_base_q     <= plan_base;
+      s2_span_q     <= span;
+    end
+  end
+
+  assign lit_read_o = s2_valid_q && s2_lit_read_q;
+  assign lit_word_o = s2_lit_word_q;
+
+  mtc_decomp_select u_select (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(s2_valid_q),
+      .span_i (s2_span_q),
+      .sel_o  (s2_sel)
+  );
+
   // Page buffer, one even/odd bank pair per match read port
   logic [      Ports-1:0]                  port_read;
-  logic [      Ports-1:0][       PosW-1:0] port_base;
   logic [      Ports-1:0][WordBytes*8-1:0] even_data;
   logic [      Ports-1:0][WordBytes*8-1:0] odd_data;
   logic                                    write_page;
@@ -325,10 +329,7 @@ module mtc_decomp_exec
   logic [WordBytes*8-1:0]                  write_data;
   logic [            7:0]                  hist_q     [HistBytes];
 
-  assign port_read = {
-    plan && (merge_match[1] != '0), plan && (merge_match[0] != '0), plan && (match_count != '0)
-  };
-  assign port_base = {merge_base, base};
+  assign port_read = s2_valid_q ? s2_read_q : '0;
 
   assign write_page = (32'({page_word_q, 4'd0}) + 32'(WordBytes) <= 32'(filled_q))
                    && (page_word_q < (WordIdxW+1)'(PageWords));
@@ -344,7 +345,7 @@ module mtc_decomp_exec
     logic [BankAddrW-1:0] read_addr_even;
     logic [BankAddrW-1:0] read_addr_odd;
 
-    assign read_word = port_base[port][PosW-2:ByteIdxW];
+    assign read_word = s2_base_q[port][PosW-2:BeatIdxW];
     assign read_half_even = WordIdxW'((read_word >> 1) + WordIdxW'(read_word[0]));
     // The word after the last one is never needed, so its read is clamped
     assign read_addr_even = (read_half_even >= WordIdxW'(BankDepth))
@@ -391,7 +392,7 @@ module mtc_decomp_exec
   // Assembly stage
   logic                              x2_valid_q;
   logic      [   PosW-1:0]           x2_op_q;
-  logic      [ CountW-1:0]           x2_count_q;
+  logic      [ BeatCountW-1:0]           x2_count_q;
   logic      [  Ports-1:0][PosW-1:0] x2_base_q;
   logic      [ WordIdxW:0]           x2_ram_limit_q;
   byte_sel_t [BeatOut-1:0]           x2_sel_q;
@@ -405,12 +406,12 @@ module mtc_decomp_exec
       x2_ram_limit_q <= '0;
       x2_sel_q       <= '0;
     end else begin
-      x2_valid_q     <= plan && !start_i && !stop_i;
-      x2_op_q        <= op_q;
-      x2_count_q     <= total;
-      x2_base_q      <= port_base;
+      x2_valid_q     <= s2_valid_q && !start_i && !stop_i;
+      x2_op_q        <= s2_op_q;
+      x2_count_q     <= s2_count_q;
+      x2_base_q      <= s2_base_q;
       x2_ram_limit_q <= page_word_q;
-      x2_sel_q       <= sel;
+      x2_sel_q       <= s2_sel;
     end
   end
 
@@ -423,7 +424,7 @@ module mtc_decomp_exec
   for (genvar port = 0; port < Ports; port++) begin : g_gather
     logic [2*WordBytes-1:0][7:0] page_pair;
 
-    assign page_pair = x2_base_q[port][ByteIdxW] ? {even_data[port], odd_data[port]}
+    assign page_pair = x2_base_q[port][BeatIdxW] ? {even_data[port], odd_data[port]}
                                                  : {odd_data[port], even_data[port]};
 
     for (genvar k = 0; k < BeatOut; k++) begin : g_byte
@@ -433,15 +434,15 @@ module mtc_decomp_exec
       logic            used_here;
 
       assign pos                 = x2_base_q[port] + PosW'(k);
-      assign page_at             = 5'(x2_base_q[port][ByteIdxW-1:0]) + 5'(k);
-      assign in_ram              = (WordIdxW + 1)'(pos[PosW-1:ByteIdxW]) < x2_ram_limit_q;
+      assign page_at             = 5'(x2_base_q[port][BeatIdxW-1:0]) + 5'(k);
+      assign in_ram              = (WordIdxW + 1)'(pos[PosW-1:BeatIdxW]) < x2_ram_limit_q;
       assign hist_bytes[port][k] = in_ram ? page_pair[page_at] : hist_q[pos[SlotW-1:0]];
 
       // A history byte taken from the flops must still be held there
       always_comb begin
         used_here = 1'b0;
         for (int unsigned i = 0; i < BeatOut; i++) begin
-          if (CountW'(i) < x2_count_q && x2_sel_q[i].src == byte_src_e'(port + 1)
+          if (BeatCountW'(i) < x2_count_q && x2_sel_q[i].src == byte_src_e'(port + 1)
               && x2_sel_q[i].index == LitIdxW'(k)) begin
             used_here = 1'b1;
           end
@@ -458,9 +459,9 @@ module mtc_decomp_exec
   for (genvar k = 0; k < BeatOut; k++) begin : g_assemble
     always_comb begin
       unique case (x2_sel_q[k].src)
-        FromPortA: out_bytes[k] = hist_bytes[0][x2_sel_q[k].index[ByteIdxW-1:0]];
-        FromPortB: out_bytes[k] = hist_bytes[1][x2_sel_q[k].index[ByteIdxW-1:0]];
-        FromPortC: out_bytes[k] = hist_bytes[2][x2_sel_q[k].index[ByteIdxW-1:0]];
+        FromPortA: out_bytes[k] = hist_bytes[0][x2_sel_q[k].index[BeatIdxW-1:0]];
+        FromPortB: out_bytes[k] = hist_bytes[1][x2_sel_q[k].index[BeatIdxW-1:0]];
+        FromPortC: out_bytes[k] = hist_bytes[2][x2_sel_q[k].index[BeatIdxW-1:0]];
         default:   out_bytes[k] = lit_bytes[x2_sel_q[k].index];
       endcase
     end
@@ -471,7 +472,7 @@ module mtc_decomp_exec
       for (int unsigned slot = 0; slot < HistBytes; slot++) begin
         logic [SlotW-1:0] rel;
         rel = SlotW'(slot) - x2_op_q[SlotW-1:0];
-        if (rel < SlotW'(x2_count_q)) hist_q[slot] <= out_bytes[rel[ByteIdxW-1:0]];
+        if (rel < SlotW'(x2_count_q)) hist_q[slot] <= out_bytes[rel[BeatIdxW-1:0]];
       end
     end
   end
@@ -507,7 +508,7 @@ module mtc_decomp_exec
 
   assign lines_o = lines_q;
   assign done_o  = (filled_q == PageEnd) && (lines_q == LineCountW'(LinesPerPage)) && !busy_q
-                && !x2_valid_q;
+                && !s2_valid_q && !x2_valid_q;
 
   // Checks
   `MTC_ASSERT(PageWriteInRange, write_page |-> (page_word_q < (WordIdxW + 1)'(PageWords)), clk_i,
@@ -520,9 +521,9 @@ module mtc_decomp_exec
   `MTC_ASSERT(BeatMakesProgress, plan |-> (lit_count != '0) || (match_count != '0), clk_i, rst_ni)
 
   for (genvar m = 0; m < Merges; m++) begin : g_merge_check
-    `MTC_ASSERT(MergedSourceBeforeBeat,
+    `MTC_ASSERT(MergedSourceInPage,
                 plan && merge_match[m] != '0
-                |-> (32'(seq_i[m].offset) >= 32'(merge_match_start[m]) + 32'(merge_match[m]))
+                |-> (seq_i[m].offset != '0)
                 && (32'(seq_i[m].offset) <= 32'(op_q) + 32'(merge_match_start[m])),
                 clk_i, rst_ni)
     `MTC_ASSERT(
