@@ -2,9 +2,10 @@
 // refilled one 32-byte word a cycle ahead of the read position, and retires
 // up to three tokens a cycle while their lengths are not extended, with the
 // offset and end checks of the second and third in a register stage behind
-// the token chain. Extension bytes are summed eight a cycle and stop the job
-// as soon as the running length passes the page, so the executor only ever
-// sees sequences that fit in the page.
+// the token chain. A single extension byte costs no extra cycle. Longer
+// extension runs are summed eight bytes a cycle and stop the job as soon as
+// the running length passes the page, so the executor only ever sees
+// sequences that fit in the page.
 //
 // End-of-block rules, as LZ4_decompress_safe applies them at a capacity of
 // 4,096 bytes. Positions are stream bytes (ip), output bytes (op) and the
@@ -214,6 +215,24 @@ module mtc_decomp_parser
     ext_sum = (PosW + 2)'({ext_run, 8'd0}) - (PosW + 2)'(ext_run);
   end
 
+  // A length extension of a single byte is taken in the cycle that finds it:
+  // the literal one in the token cycle and the match one with its offset.
+  // Longer runs go through the extension states.
+  logic                 lit_ext_fast;
+  logic [     PosW-1:0] lit_ext_len;
+  logic [          5:0] match_ext_at;
+  logic [          7:0] match_ext_byte;
+  logic                 match_ext_fast;
+  logic [     PosW+1:0] match_ext_end;
+
+  assign lit_ext_fast = peek_avail[1] && (peek[1] != 8'hFF) && ((ip_q + PosW'(17)) <= length);
+  assign lit_ext_len = PosW'(15) + PosW'(peek[1]);
+  assign match_ext_at = (state_q == ParseToken) ? 6'(lit_nibble) + 6'd3 : 6'd2;
+  assign match_ext_byte = peek[match_ext_at];
+  assign match_ext_fast = peek_avail[match_ext_at] && (match_ext_byte != 8'hFF)
+                       && ((after_pos + PosW'(7)) <= length);
+  assign match_ext_end = after_match_end + (PosW + 2)'(match_ext_byte);
+
   // Further sequences of a cycle, each taken when it and every one before
   // it are short and need no extension byte. Their offsets and end rules are
   // checked in the next stage, so only the token chain sets the next read
@@ -326,6 +345,21 @@ module mtc_decomp_parser
         if (ip_q >= length) begin
           state_d = ParseError;
           err_d   = ErrFmtInputOver;
+        end else if (peek_avail[0] && lit_nibble == 4'hF && lit_ext_fast) begin
+          token_d   = peek[0];
+          lit_d     = lit_ext_len;
+          lit_src_d = ip_q + PosW'(2);
+          ip_d      = ip_q + PosW'(2) + lit_ext_len;
+          if ((PosW + 2)'(op_q) + (PosW + 2)'(lit_ext_len) > (PosW + 2)'(PageEnd)) begin
+            state_d = ParseError;
+            err_d   = ErrFmtLiteralOver;
+          end else if ((PosW + 2)'(ip_q) + (PosW + 2)'(2) + (PosW + 2)'(lit_ext_len)
+                       > (PosW + 2)'(length)) begin
+            state_d = ParseError;
+            err_d   = ErrFmtInputOver;
+          end else begin
+            state_d = ParseLitEnd;
+          end
         end else if (peek_avail[0] && lit_nibble == 4'hF) begin
           state_d = ParseLitExt;
           ip_d    = ip_q + PosW'(1);
@@ -444,6 +478,20 @@ module mtc_decomp_parser
       end else if (PosW'(after_offset) > after_match_start || after_offset[OffsetW-1:PosW] != '0) begin
         state_d = ParseError;
         err_d   = ErrFmtOffsetRange;
+      end else if (match_nibble == 4'hF && match_ext_fast && seq_ready) begin
+        if (match_ext_end > (PosW + 2)'(PageEnd)) begin
+          state_d = ParseError;
+          err_d   = ErrFmtMatchOver;
+        end else if (match_ext_end > (PosW + 2)'(LastLiteralLimit)) begin
+          state_d = ParseError;
+          err_d   = ErrFmtEndRule;
+        end else begin
+          emit            = 1'b1;
+          state_d         = ParseToken;
+          ip_d            = after_pos + PosW'(3);
+          op_d            = PosW'(match_ext_end);
+          first.match_len = PosW'(match_nibble) + PosW'(MinMatch) + PosW'(match_ext_byte);
+        end
       end else if (match_nibble == 4'hF) begin
         state_d       = ParseMatchExt;
         ip_d          = after_pos + PosW'(2);
@@ -473,11 +521,11 @@ module mtc_decomp_parser
     end
 
     emit_extra = 2'd0;
-    if (state_q == ParseToken && emit && !emit_last && lane_c.ok) begin
+    if (state_q == ParseToken && emit && !emit_last && match_nibble != 4'hF && lane_c.ok) begin
       emit_extra = 2'd2;
       ip_d       = lane_c.ip_next;
       op_d       = PosW'(lane_c.match_end);
-    end else if (state_q == ParseToken && emit && !emit_last && lane_b.ok) begin
+    end else if (state_q == ParseToken && emit && !emit_last && match_nibble != 4'hF && lane_b.ok) begin
       emit_extra = 2'd1;
       ip_d       = lane_b.ip_next;
       op_d       = PosW'(lane_b.match_end);
