@@ -56,6 +56,13 @@ constexpr int kLineBytes = 64;
 constexpr int kBeatBytes = 32;
 constexpr uint64_t kBound = 1200;
 
+// A worst legal stream must end within 1,200 cycles of the host AR. With a
+// metadata miss at 60 cycles of near and far latency the top level spends
+// about 150 cycles before the first far beat (lookup, table read, fill, job
+// start, far read) and a few after done, so the decoder keeps 1,040 of them.
+constexpr uint64_t kTopOutsideDecoder = 160;
+constexpr uint64_t kWorstStreamBound = kBound - kTopOutsideDecoder;
+
 // Slack after a CRC mismatch becomes known or an abort is pulsed, for lines
 // already in the output stage. The contract gives no figure, so we allow a
 // few cycles and report anything later.
@@ -1317,6 +1324,62 @@ int run_latency(uint64_t seed, const std::vector<Page>& pages) {
   return report(bench, "decomp latency");
 }
 
+// The slowest legal streams per output byte: a one-byte literal, then
+// zero-literal four-byte matches at offset 1 or at offsets 1 to 15, and the
+// last literals
+std::vector<uint8_t> minimum_sequence_stream(SplitMix64& rng, bool offset_one) {
+  std::vector<Sequence> sequences;
+  Sequence first;
+  first.literals = random_bytes(rng, 1);
+  first.offset = 1;
+  first.match = 4;
+  sequences.push_back(first);
+  int op = 5;
+  while (op <= kPageBytes - 12 && op + 4 <= kPageBytes - 5) {
+    Sequence sequence;
+    sequence.offset = offset_one ? 1 : 1 + rng.below(uint32_t(std::min(op, 15)));
+    sequence.match = 4;
+    sequences.push_back(sequence);
+    op += 4;
+  }
+  Sequence last;
+  last.literals = random_bytes(rng, kPageBytes - op);
+  sequences.push_back(last);
+  return encode_sequences(sequences);
+}
+
+// Worst legal streams, first beat to done, beats back to back
+int run_worst(uint64_t seed) {
+  SplitMix64 rng(seed);
+  Bench bench(seed, true);
+  const std::pair<const char*, bool> kinds[] = {{"minimum sequences at offsets 1 to 15", false},
+                                                {"four-byte matches at offset 1", true}};
+  bool in_bound = true;
+  for (const auto& [name, offset_one] : kinds) {
+    for (int repeat = 0; repeat < 4; ++repeat) {
+      Job job = make_job(name, minimum_sequence_stream(rng, offset_one), rng);
+      job.policy = Policy{};
+      job.policy.solo = true;
+      job.forward = true;
+      job.tag = 1;
+      job.first = 0;
+      job.last = 63;
+      bench.submit(job);
+      bench.drain();
+      const Job& done = bench.finished().back();
+      bool accepted = done.done && done.done_code == ErrNone;
+      uint64_t cycles = done.done ? done.done_cycle - done.first_beat_cycle + 1 : 0;
+      bool ok = accepted && done.lz4_accept && cycles <= kWorstStreamBound;
+      in_bound = in_bound && ok;
+      std::printf("%-4s %s, %d bytes: %s, first beat to done %llu cycles (bound %llu)\n", ok ? "ok" : "FAIL",
+                  name, done.length, done.done ? err_name(done.done_code) : "no done", (unsigned long long)cycles,
+                  (unsigned long long)kWorstStreamBound);
+    }
+  }
+  int failed = report(bench, "decomp worst streams");
+  return failed || !in_bound;
+}
+
 // One shard of the fuzz run
 Totals fuzz_shard(uint64_t seed, uint64_t first, uint64_t count, const std::vector<Page>& pages,
                   FILE* log, int print_limit, int hex_limit) {
@@ -1519,6 +1582,7 @@ int main(int argc, char** argv) {
   if (mode == "directed") return run_directed(seed, pages);
   if (mode == "corpus") return run_corpus(seed, pages, levels);
   if (mode == "latency") return run_latency(seed, pages);
+  if (mode == "worst") return run_worst(seed);
   if (mode == "fuzz") return run_fuzz(seed, first, count, shards, pages, print_limit, hex_limit);
   std::printf("unknown mode %s\n", mode.c_str());
   return 2;
