@@ -153,6 +153,15 @@ module mtc_decomp
       .head_valid_o(seq_head_valid)
   );
 
+  // Stream words the executor may read literals from, every one once the
+  // whole stream is in
+  logic [StreamBeatW:0] stream_words;
+  logic [StreamBeatW:0] lit_words;
+
+  assign stream_words = (StreamBeatW + 1)'((13'(parse_length) + 13'd31) >> 5);
+  assign lit_words    = ((StreamBeatW + 1)'(stream_arrived[buffer]) >= stream_words)
+                      ? '1 : (StreamBeatW + 1)'(stream_arrived[buffer]);
+
   // Executor
   logic                  line_push;
   logic [     LineW-1:0] line_index;
@@ -172,6 +181,7 @@ module mtc_decomp
       .lit_read_o  (lit_read),
       .lit_word_o  (lit_word),
       .lit_data_i  (lit_data),
+      .lit_words_i (lit_words),
       .line_push_o (line_push),
       .line_index_o(line_index),
       .line_data_o (line_data),

@@ -20,6 +20,7 @@ module mtc_decomp_exec
     output logic                          lit_read_o,
     output logic        [StreamBeatW-1:0] lit_word_o,
     input  logic        [ 2*FarDataW-1:0] lit_data_i,
+    input  logic        [  StreamBeatW:0] lit_words_i,
     output logic                          line_push_o,
     output logic        [      LineW-1:0] line_index_o,
     output logic        [  NearDataW-1:0] line_data_o,
@@ -62,8 +63,14 @@ module mtc_decomp_exec
   logic      [      PosW-1:0] base;
   logic                       finish;
 
+  // A beat waits for the history to drain into lines and for both words of
+  // its literal window to arrive. Literals can run ahead of the parser's
+  // checks, because the parser sends a literal run before its offset.
+  logic lit_ready;
+
+  assign lit_ready = (32'(lit_ptr_q >> 5) + 32'd2) <= 32'(lit_words_i);
   assign stall = (32'(op_q) + 32'(BeatOut)) > 32'({lines_q, 6'd0}) + 32'(2 * LineBytes);
-  assign plan  = busy_q && !stall;
+  assign plan  = busy_q && !stall && lit_ready;
 
   always_comb begin
     lit_count = (lit_left_q >= PosW'(BeatOut)) ? BeatCountW'(BeatOut) : BeatCountW'(lit_left_q);

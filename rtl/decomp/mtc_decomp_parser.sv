@@ -456,10 +456,16 @@ module mtc_decomp_parser
           state_d = ParseError;
           err_d   = ErrFmtShort;
         end else if (all_arrived && seq_ready) begin
-          emit         = 1'b1;
+          emit         = (after_lit != '0);
           emit_last    = 1'b1;
           state_d      = ParseDone;
           op_d         = after_match_start;
+          first.offset = '0;
+        end else if (state_q == ParseLitEnd && after_lit != '0 && seq_ready) begin
+          emit         = 1'b1;
+          op_d         = after_match_start;
+          lit_d        = '0;
+          lit_src_d    = after_pos;
           first.offset = '0;
         end else begin
           state_d = state_q;
@@ -468,10 +474,20 @@ module mtc_decomp_parser
         state_d = ParseError;
         err_d   = ErrFmtEndRule;
       end else if (!after_offset_avail) begin
-        state_d = ParseLitEnd;
-        ip_d    = after_pos;
-        lit_d   = after_lit;
-        lit_src_d   = after_lit_src;
+        state_d   = ParseLitEnd;
+        ip_d      = after_pos;
+        lit_d     = after_lit;
+        lit_src_d = after_lit_src;
+
+        // Literals waiting for their offset go ahead as a sequence of their
+        // own, so a long literal run is decoded while the stream still arrives
+        if (state_q == ParseLitEnd && after_lit != '0 && seq_ready) begin
+          emit         = 1'b1;
+          op_d         = after_match_start;
+          lit_d        = '0;
+          lit_src_d    = after_pos;
+          first.offset = '0;
+        end
       end else if (after_offset == '0) begin
         state_d = ParseError;
         err_d   = ErrFmtZeroOffset;
