@@ -43,34 +43,34 @@ module mtc_decomp_exec
   localparam logic [PosW-1:0] PageEnd = PosW'(PageBytes);
 
   // Current sequence
-  logic                       busy_q;
-  logic      [StreamLenW-1:0] lit_ptr_q;
-  logic      [      PosW-1:0] lit_left_q;
-  logic      [   OffsetW-1:0] offset_q;
-  logic      [      PosW-1:0] match_left_q;
-  logic      [      PosW-1:0] op_q;
-  logic      [LineCountW-1:0] lines_q;
-  logic      [      PosW-1:0] filled_q;
-  logic      [    WordIdxW:0] page_word_q;
+  logic                  busy_q;
+  logic [StreamLenW-1:0] lit_ptr_q;
+  logic [      PosW-1:0] lit_left_q;
+  logic [   OffsetW-1:0] offset_q;
+  logic [      PosW-1:0] match_left_q;
+  logic [      PosW-1:0] op_q;
+  logic [LineCountW-1:0] lines_q;
+  logic [      PosW-1:0] filled_q;
+  logic [    WordIdxW:0] page_word_q;
 
   // Beat plan
-  logic                       stall;
-  logic                       plan;
-  logic      [    BeatCountW-1:0] lit_count;
-  logic      [    BeatCountW-1:0] match_count;
-  logic      [    BeatCountW-1:0] room;
-  logic      [    BeatCountW-1:0] used;
-  logic      [      PosW-1:0] base;
-  logic                       finish;
+  logic                  stall;
+  logic                  plan;
+  logic [BeatCountW-1:0] lit_count;
+  logic [BeatCountW-1:0] match_count;
+  logic [BeatCountW-1:0] room;
+  logic [BeatCountW-1:0] used;
+  logic [      PosW-1:0] base;
+  logic                  finish;
 
   // A beat waits for the history to drain into lines and for both words of
   // its literal window to arrive. Literals can run ahead of the parser's
   // checks, because the parser sends a literal run before its offset.
-  logic lit_ready;
+  logic                  lit_ready;
 
   assign lit_ready = (32'(lit_ptr_q >> 5) + 32'd2) <= 32'(lit_words_i);
   assign stall = (32'(op_q) + 32'(BeatOut)) > 32'({lines_q, 6'd0}) + 32'(2 * LineBytes);
-  assign plan  = busy_q && !stall && lit_ready;
+  assign plan = busy_q && !stall && lit_ready;
 
   always_comb begin
     lit_count = (lit_left_q >= PosW'(BeatOut)) ? BeatCountW'(BeatOut) : BeatCountW'(lit_left_q);
@@ -87,21 +87,20 @@ module mtc_decomp_exec
   typedef struct packed {
     logic                  finish;
     logic [StreamLenW-1:0] rel;
-    logic [BeatCountW-1:0]     lit_count;
-    logic [BeatCountW-1:0]     match_count;
-    logic [BeatCountW-1:0]     match_start;
-    logic [BeatCountW-1:0]     stop;
+    logic [BeatCountW-1:0] lit_count;
+    logic [BeatCountW-1:0] match_count;
+    logic [BeatCountW-1:0] match_start;
+    logic [BeatCountW-1:0] stop;
     logic [PosW-1:0]       base;
   } merge_t;
 
-  function automatic merge_t merge_share(input logic [BeatCountW-1:0] start, input logic valid,
-                                         input logic [StreamLenW-1:0] lit_src,
-                                         input logic [PosW-1:0] lit_len,
-                                         input logic [PosW-1:0] match_len,
-                                         input logic [StreamLenW-1:0] window_base);
-    merge_t              share;
-    logic                take;
-    logic   [ LitIdxW:0] window;
+  function automatic merge_t merge_share(
+      input logic [BeatCountW-1:0] start, input logic valid, input logic [StreamLenW-1:0] lit_src,
+      input logic [PosW-1:0] lit_len, input logic [PosW-1:0] match_len,
+      input logic [StreamLenW-1:0] window_base);
+    merge_t                  share;
+    logic                    take;
+    logic   [     LitIdxW:0] window;
     logic   [BeatCountW-1:0] room_left;
 
     take = valid && (start != BeatCountW'(BeatOut));
@@ -128,12 +127,12 @@ module mtc_decomp_exec
   merge_t                                  merge_b;
   merge_t                                  merge_c;
   logic   [    Merges-1:0][StreamLenW-1:0] merge_rel;
-  logic   [    Merges-1:0][    BeatCountW-1:0] merge_lit;
-  logic   [    Merges-1:0][    BeatCountW-1:0] merge_match;
-  logic   [    Merges-1:0][    BeatCountW-1:0] merge_match_start;
+  logic   [    Merges-1:0][BeatCountW-1:0] merge_lit;
+  logic   [    Merges-1:0][BeatCountW-1:0] merge_match;
+  logic   [    Merges-1:0][BeatCountW-1:0] merge_match_start;
   logic   [    Merges-1:0][      PosW-1:0] merge_base;
   logic   [    Merges-1:0]                 merge_finish;
-  logic   [    BeatCountW-1:0]                 total;
+  logic   [BeatCountW-1:0]                 total;
 
   assign window_base = {lit_ptr_q[StreamLenW-1:5], 5'd0};
 
@@ -256,10 +255,10 @@ module mtc_decomp_exec
   end
 
   // Spans of the planned beat
-  beat_span_t [    Ports-1:0]           span;
-  logic       [    Ports-1:0]           plan_read;
-  logic       [    Ports-1:0][PosW-1:0] plan_base;
-  logic       [    Ports-1:0][OffsetW-1:0] span_offset;
+  beat_span_t [Ports-1:0]              span;
+  logic       [Ports-1:0]              plan_read;
+  logic       [Ports-1:0][   PosW-1:0] plan_base;
+  logic       [Ports-1:0][OffsetW-1:0] span_offset;
 
   assign span_offset = {seq_i[1].offset, seq_i[0].offset, offset_q};
   assign span[0].lit_start = '0;
@@ -284,15 +283,15 @@ module mtc_decomp_exec
   assign plan_base = {merge_base, base};
 
   // Select stage: literal and page reads, byte selects
-  logic                                 s2_valid_q;
-  logic                                 s2_lit_read_q;
-  logic       [StreamBeatW-1:0]         s2_lit_word_q;
-  logic       [       PosW-1:0]         s2_op_q;
-  logic       [     BeatCountW-1:0]         s2_count_q;
-  logic       [      Ports-1:0]         s2_read_q;
+  logic                                   s2_valid_q;
+  logic                                   s2_lit_read_q;
+  logic       [StreamBeatW-1:0]           s2_lit_word_q;
+  logic       [       PosW-1:0]           s2_op_q;
+  logic       [ BeatCountW-1:0]           s2_count_q;
+  logic       [      Ports-1:0]           s2_read_q;
   logic       [      Ports-1:0][PosW-1:0] s2_base_q;
-  beat_span_t [      Ports-1:0]         s2_span_q;
-  byte_sel_t  [    BeatOut-1:0]         s2_sel;
+  beat_span_t [      Ports-1:0]           s2_span_q;
+  byte_sel_t  [    BeatOut-1:0]           s2_sel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -397,12 +396,12 @@ module mtc_decomp_exec
   end
 
   // Assembly stage
-  logic                              x2_valid_q;
-  logic      [   PosW-1:0]           x2_op_q;
-  logic      [ BeatCountW-1:0]           x2_count_q;
-  logic      [  Ports-1:0][PosW-1:0] x2_base_q;
-  logic      [ WordIdxW:0]           x2_ram_limit_q;
-  byte_sel_t [BeatOut-1:0]           x2_sel_q;
+  logic                                 x2_valid_q;
+  logic      [      PosW-1:0]           x2_op_q;
+  logic      [BeatCountW-1:0]           x2_count_q;
+  logic      [     Ports-1:0][PosW-1:0] x2_base_q;
+  logic      [    WordIdxW:0]           x2_ram_limit_q;
+  byte_sel_t [   BeatOut-1:0]           x2_sel_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

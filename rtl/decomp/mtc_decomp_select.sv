@@ -8,11 +8,11 @@ module mtc_decomp_select
   import mtc_pkg::*;
   import mtc_decomp_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          valid_i,
-    input  beat_span_t [BeatSeqs-1:0]     span_i,
-    output byte_sel_t  [ BeatOut-1:0]     sel_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      valid_i,
+    input  beat_span_t [BeatSeqs-1:0] span_i,
+    output byte_sel_t  [ BeatOut-1:0] sel_o
 );
   `include "mtc_assert.svh"
 
@@ -49,10 +49,10 @@ module mtc_decomp_select
     if (k == 0) begin : g_head
       `MTC_ASSERT(HeadNotInBeat, valid_i && total != '0 |-> first[k].src != FromBeat, clk_i, rst_ni)
     end else begin : g_rest
-      `MTC_ASSERT(BeatSourceEarlier,
-                  valid_i && Position < total && first[k].src == FromBeat
-                  |-> 32'(first[k].index) < 32'(k),
-                  clk_i, rst_ni)
+      `MTC_ASSERT(
+          BeatSourceEarlier,
+          valid_i && Position < total && first[k].src == FromBeat |-> 32'(first[k].index) < 32'(k),
+          clk_i, rst_ni)
     end
   end
 
@@ -72,12 +72,11 @@ module mtc_decomp_select
   end
 
   for (genvar k = 0; k < BeatOut; k++) begin : g_check
-    `MTC_ASSERT(EveryByteResolved,
-                valid_i && BeatCountW'(k) < total |-> sel_o[k].src != FromBeat,
+    `MTC_ASSERT(EveryByteResolved, valid_i && BeatCountW'(k) < total |-> sel_o[k].src != FromBeat,
                 clk_i, rst_ni)
   end
-  `MTC_ASSERT(SpansInOrder,
-              valid_i |-> (span_i[0].stop <= span_i[1].stop) && (span_i[1].stop <= span_i[2].stop)
-              && (total <= BeatCountW'(BeatOut)),
-              clk_i, rst_ni)
+  `MTC_ASSERT(
+      SpansInOrder,
+      valid_i |-> (span_i[0].stop <= span_i[1].stop) && (span_i[1].stop <= span_i[2].stop) && (total <= BeatCountW'(BeatOut)),
+      clk_i, rst_ni)
 endmodule
