@@ -58,9 +58,10 @@ constexpr uint64_t kBound = 1200;
 
 // A worst legal stream must end within 1,200 cycles of the host AR. With a
 // metadata miss at 60 cycles of near and far latency the top level spends
-// about 150 cycles before the first far beat (lookup, table read, fill, job
-// start, far read) and a few after done, so the decoder keeps 1,040 of them.
-constexpr uint64_t kTopOutsideDecoder = 160;
+// 135 cycles from AR to the first far beat (top_perf_far_latency), and after
+// done it waits for the B of the last frame write (60 cycles) before it
+// commits and unlocks. We allow 210 for both, so the decoder keeps 990.
+constexpr uint64_t kTopOutsideDecoder = 210;
 constexpr uint64_t kWorstStreamBound = kBound - kTopOutsideDecoder;
 
 // Slack after a CRC mismatch becomes known or an abort is pulsed, for lines
