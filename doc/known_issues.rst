@@ -15,14 +15,6 @@ Missed targets
 
    * - Item
      - Reason and best figure
-   * - Far-page latency with a metadata miss (``top_perf_far_latency``)
-     - The last line of an ``LZ4_compress_default`` page returns its first
-       beat at most 437 cycles after AR (median 419) with a metadata miss,
-       against 420. With a hit it is at most 413 (median 353), within the
-       target. The miss pays about 70 cycles for the fill before the job
-       starts, and the decoder takes up to 343 cycles from the first far beat
-       to the last line (``make test``, ``decomp_latency`` and
-       ``top_perf_far_latency``).
    * - Compressor rate
      - A page alone takes a median of 554 cycles from its first line to its
        result (maximum 950 on dense pages with about one match per cycle),
@@ -30,7 +22,8 @@ Missed targets
        a page (``comp_ratio``).
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
-       most 717 cycles (``top_perf_far_latency``). No target is set for it.
+       most 593 cycles (``make test``, ``top_perf_far_latency``). No target
+       is set for it.
    * - Coverage
      - No coverage figure has been measured. ``make coverage`` exists, but
        the line-coverage build of the top-level bench did not finish
@@ -46,8 +39,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_perf_far_latency``
-     - The metadata-miss case above.
    * - ``top_save_restore_live``
      - Flush, allocator save, reset and restore with live pages work (every
        page reads back, free frames match, demotions follow with no
@@ -79,12 +70,22 @@ Open weaknesses
        (``top_far_bitflip``, ``top_far_slverr_last``) and damaged entries
        (``top_meta_*``). No random test yet mixes entry and beat corruption
        in flight with host traffic.
+   * - Far-page latency margin
+     - The last line of an ``LZ4_compress_default`` page returns its first
+       beat at most 413 cycles after AR with a metadata miss (median 409)
+       and 344 with a hit, against 420. The miss spends 66 cycles to the
+       fill, 8 to the far AR, 61 to the first far beat, up to 276 decoding
+       and 2 to R (``make test``, ``top_perf_far_latency``). The same test
+       run with 23 pages of each class instead of 16 (``+pages=23``) reaches
+       416, so the margin is a few cycles. The decoder needs 256 cycles at 16 bytes a
+       cycle, and took at most 277 from the first beat to the last line over
+       504 corpus pages (``decomp_latency``).
    * - Decoder worst case
-     - A second or third sequence merged into one beat cannot copy from bytes
-       produced in that beat, so offset-1 streams run at one sequence a
-       cycle. The worst stream seen (1,021 four-byte matches at offset 1)
-       ends 1,032 cycles after its start, so the 1,200-cycle bound holds only
-       while the far latency stays under about 150 cycles.
+     - The slowest legal streams (zero-literal four-byte matches at offsets
+       1 to 15, and at offset 1 throughout) end 355 cycles after their first
+       beat in the decoder bench, within the 990 cycles the decoder keeps of
+       the 1,200-cycle bound (``make test``, ``decomp_worst``). The top-level
+       figure with a metadata miss has not been measured yet.
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
