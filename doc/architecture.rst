@@ -135,6 +135,49 @@ Freed frames and slots go through one delayed path in the migration engine.
 A frame returns to the allocator only after every write to it has its B and
 the tracker reports no transaction holding a translation to it.
 
+Decoder pipeline
+----------------
+
+The parser reads tokens from a 128-byte window of the stream and pushes up
+to three sequences a cycle into a 16-entry queue. A sequence whose literal
+or match length has a single extension byte costs no extra cycle, because
+the byte sits in the window next to its token or offset. Longer extension
+runs are summed eight bytes a cycle in their own states.
+
+A long literal run can end far beyond the window, so its offset is read only
+once the stream has arrived that far. While the parser waits for it, the
+literals go into the queue as a sequence of their own (no match), and the
+match follows later as a sequence with no literals. The executor therefore
+plans a beat only when both 32-byte words of its literal window have arrived,
+or the whole stream has. Every check of the literal run (page end, stored
+length and end rules) is made before the literals are sent.
+
+The executor turns sequences into 16-byte output beats in three stages:
+
+1. Plan. The current sequence fills the beat, and while each one ends inside
+   the beat, up to two more from the queue head take the rest. Merged
+   literals must lie in the 64-byte literal window of the beat. Each
+   sequence's share is registered as a span (literal range, match range and
+   offset capped at 16).
+2. Select. The literal window and one page-buffer read per sequence are
+   issued, and each byte is named as a literal, a byte of its sequence's
+   read port or an earlier byte of the same beat. Four rounds of pointer
+   jumping replace every in-beat source by the select of the byte it points
+   to, which resolves the 15-hop chain of an offset-1 match.
+3. Assemble. The bytes are gathered from the literal data and the ports into
+   the 128-byte history, and whole words go on into the page buffer.
+
+For example, take a beat whose current sequence has two literals and a
+four-byte match at offset 1, followed by two zero-literal four-byte matches
+at offset 1. The select stage first names bytes 2 to 13 as copies of the
+byte before them, and after pointer jumping all of them select literal
+byte 1. Without the
+select stage a merged match could only copy bytes from before the beat, so
+such streams ran at one sequence a cycle.
+
+A beat never starts more than 112 bytes past the oldest line not yet sent,
+so the history always holds every byte a later beat reads from the flops.
+
 Protocol models
 ---------------
 

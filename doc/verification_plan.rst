@@ -80,6 +80,8 @@ Cover points
      - top, meta
    * - every decoder error code, offsets 1 to 15 crossing a 16-byte beat, overlapping copies at offset 1
      - decomp
+   * - three sequences merged into one beat, each copying bytes produced earlier in that beat
+     - decomp
    * - far SLVERR on the last beat of a stream, far bit flips
      - decomp, top
    * - four far jobs at once with the far model reordering
