@@ -99,13 +99,15 @@ Open weaknesses
        and ``host_ram`` checks that tiling against a reference array in
        simulation. Its area and timing in the flow have not been measured.
    * - Tracker and metadata timing
-     - The tracker's allocation cycle (hazard compares against 64 reads and
-       32 writes, the oldest-first picks and the lookup request into metadata
-       stage 0) and metadata stage 1 (tag compare, flag and lock lookups, MSHR
-       and victim matches and the decision) are not pipelined further. A
-       metadata hit already uses all 6 cycles the target allows
-       (``top_perf_hit_latency``), so a stage added on the hit path would miss
-       it. Neither unit has a timing figure yet.
+     - The tracker compares a new AR or AW with every tracker in its
+       handshake cycle and keeps the result with the staged request, so the
+       allocation cycle no longer carries the hazard compares. The same-ID
+       predecessor search, the oldest-first picks and the lookup request into
+       metadata stage 0 still share that cycle, and metadata stage 1 (tag
+       compare, flag and lock lookups, MSHR and victim matches and the
+       decision) is not pipelined further. A metadata hit already uses all 6
+       cycles the target allows (``top_perf_hit_latency``), so a stage added
+       on the hit path would miss it. Neither unit has a timing figure yet.
    * - Formatting
      - Not every file has been run through Verible's formatter.
 

@@ -80,6 +80,11 @@ module mtc_host
   logic [ReadTrackers-1:0]              rd_done;
   logic [ReadTrackers-1:0]              rd_xlat;
   logic [ReadTrackers-1:0][FrameW-1:0]  rd_frame;
+  logic                                 rd_alloc;
+  logic [ReadTagW-1:0]                  rd_alloc_tag;
+  logic [PageW-1:0]                     rd_alloc_page;
+  logic [LineW-1:0]                     rd_alloc_first;
+  logic [LineW-1:0]                     rd_alloc_last;
   logic                                 rd_new;
   logic [ReadTagW-1:0]                  rd_new_tag;
   logic [PageW-1:0]                     rd_new_page;
@@ -164,6 +169,11 @@ module mtc_host
     .done_o          (rd_done),
     .xlat_o          (rd_xlat),
     .frame_o         (rd_frame),
+    .alloc_o         (rd_alloc),
+    .alloc_tag_o     (rd_alloc_tag),
+    .alloc_page_o    (rd_alloc_page),
+    .alloc_first_o   (rd_alloc_first),
+    .alloc_last_o    (rd_alloc_last),
     .new_lookup_o    (rd_new),
     .new_tag_o       (rd_new_tag),
     .new_page_o      (rd_new_page),
@@ -207,6 +217,11 @@ module mtc_host
     .rd_first_i         (rd_first),
     .rd_last_i          (rd_last),
     .rd_done_i          (rd_done),
+    .rd_alloc_i         (rd_alloc),
+    .rd_alloc_tag_i     (rd_alloc_tag),
+    .rd_alloc_page_i    (rd_alloc_page),
+    .rd_alloc_first_i   (rd_alloc_first),
+    .rd_alloc_last_i    (rd_alloc_last),
     .hazard_o           (wr_hazard),
     .page_o             (wr_page),
     .first_o            (wr_first),

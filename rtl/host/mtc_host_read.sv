@@ -41,6 +41,11 @@ module mtc_host_read
   output logic [ReadTrackers-1:0]              done_o,
   output logic [ReadTrackers-1:0]              xlat_o,
   output logic [ReadTrackers-1:0][FrameW-1:0]  frame_o,
+  output logic                                 alloc_o,
+  output logic [ReadTagW-1:0]                  alloc_tag_o,
+  output logic [PageW-1:0]                     alloc_page_o,
+  output logic [LineW-1:0]                     alloc_first_o,
+  output logic [LineW-1:0]                     alloc_last_o,
 
   // metadata lookups
   output logic                                 new_lookup_o,
@@ -151,6 +156,7 @@ module mtc_host_read
 
   // Allocation
   logic                    alloc;
+  logic                    ar_taken;
   logic                    tracker_free;
   logic [ReadTagW-1:0]     alloc_tag;
   logic [LineW-1:0]        slot_base;
@@ -216,28 +222,49 @@ module mtc_host_read
   assign alloc = stage_q.valid && tracker_free && (stage_q.count <= slot_free_run) && !hold_i;
   assign stage_valid_o = stage_q.valid;
   assign ar_ready_o = active_i && (!stage_q.valid || alloc);
-  assign stage_d = (ar_valid_i && ar_ready_o) ? decoded :
+  assign ar_taken = ar_valid_i && ar_ready_o;
+  assign stage_d = ar_taken ? decoded :
                    (alloc ? '0 : stage_q);
 
   // A disabled block answers SLVERR even outside the page count
   assign alloc_decerr = cfg_i.enable && ({1'b0, stage_q.page} >= cfg_i.page_count);
   assign alloc_disabled = !cfg_i.enable;
 
-  // Older overlapping writes, including one allocated in this same cycle
+  // Older overlapping writes. The AR is compared with every write tracker in
+  // its handshake cycle, and the staged set is kept up to date from then on,
+  // so the allocation cycle only masks finished writes and compares the one
+  // write allocated with it. Writes allocated while the AR waits are older,
+  // because the stages allocate in handshake order.
+  logic [WriteTrackers-1:0] accept_deps;
+  logic [WriteTrackers-1:0] stage_deps_q;
+  logic [WriteTrackers-1:0] stage_deps_d;
+  logic [WriteTrackers-1:0] staged_deps;
+
   always_comb begin
-    alloc_deps = '0;
+    accept_deps = '0;
     for (int w = 0; w < WriteTrackers; w++) begin
-      if (wr_hazard_i[w] && !wr_done_i[w] && wr_page_i[w] == stage_q.page &&
-          overlaps(wr_first_i[w], wr_last_i[w], stage_q.first, stage_q.last)) begin
-        alloc_deps[w] = 1'b1;
+      if (wr_hazard_i[w] && !wr_done_i[w] && wr_page_i[w] == decoded.page &&
+          overlaps(wr_first_i[w], wr_last_i[w], decoded.first, decoded.last)) begin
+        accept_deps[w] = 1'b1;
       end
     end
+    if (wr_alloc_i && wr_alloc_page_i == decoded.page &&
+        overlaps(wr_alloc_first_i, wr_alloc_last_i, decoded.first, decoded.last)) begin
+      accept_deps[wr_alloc_tag_i] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    staged_deps = stage_deps_q & ~wr_done_i;
     if (wr_alloc_i && wr_alloc_page_i == stage_q.page &&
         overlaps(wr_alloc_first_i, wr_alloc_last_i, stage_q.first, stage_q.last)) begin
-      alloc_deps[wr_alloc_tag_i] = 1'b1;
+      staged_deps[wr_alloc_tag_i] = 1'b1;
     end
+    alloc_deps = staged_deps;
     if (alloc_decerr || alloc_disabled) alloc_deps = '0;
   end
+
+  assign stage_deps_d = ar_taken ? accept_deps : (alloc ? '0 : staged_deps);
 
   // Youngest older read with the same ID
   always_comb begin
@@ -253,6 +280,13 @@ module mtc_host_read
   end
 
   assign new_lookup_o = alloc && !alloc_decerr && !alloc_disabled && (alloc_deps == '0);
+
+  // A read allocated this cycle, for the write stage
+  assign alloc_o = alloc && !alloc_decerr && !alloc_disabled;
+  assign alloc_tag_o = alloc_tag;
+  assign alloc_page_o = stage_q.page;
+  assign alloc_first_o = stage_q.first;
+  assign alloc_last_o = stage_q.last;
   assign new_tag_o = alloc_tag;
   assign new_page_o = stage_q.page;
   assign new_first_o = stage_q.first;
@@ -460,10 +494,12 @@ module mtc_host_read
     if (!rst_ni) begin
       for (int i = 0; i < ReadTrackers; i++) entry_q[i] <= '0;
       stage_q <= '0;
+      stage_deps_q <= '0;
       alloc_seq_q <= '0;
     end else begin
       entry_q <= entry_d;
       stage_q <= stage_d;
+      stage_deps_q <= stage_deps_d;
       if (alloc) alloc_seq_q <= alloc_seq_q + 1'b1;
     end
   end

@@ -30,6 +30,11 @@ module mtc_host_write
   input  logic [ReadTrackers-1:0][LineW-1:0]   rd_first_i,
   input  logic [ReadTrackers-1:0][LineW-1:0]   rd_last_i,
   input  logic [ReadTrackers-1:0]              rd_done_i,
+  input  logic                                 rd_alloc_i,
+  input  logic [ReadTagW-1:0]                  rd_alloc_tag_i,
+  input  logic [PageW-1:0]                     rd_alloc_page_i,
+  input  logic [LineW-1:0]                     rd_alloc_first_i,
+  input  logic [LineW-1:0]                     rd_alloc_last_i,
 
   // write trackers, for the read hazard check and the drain queries
   output logic [WriteTrackers-1:0]             hazard_o,
@@ -153,6 +158,7 @@ module mtc_host_write
   assign decoded.len = aw_i.len;
 
   logic                     alloc;
+  logic                     aw_taken;
   logic                     tracker_free;
   logic [WriteTagW-1:0]     alloc_tag;
   logic [LineW-1:0]         slot_base;
@@ -195,34 +201,70 @@ module mtc_host_write
   assign stage_valid_o = stage_q.valid;
   assign alloc_any_o = alloc;
   assign aw_ready_o = active_i && (!stage_q.valid || alloc);
-  assign stage_d = (aw_valid_i && aw_ready_o) ? decoded :
+  assign aw_taken = aw_valid_i && aw_ready_o;
+  assign stage_d = aw_taken ? decoded :
                    (alloc ? '0 : stage_q);
 
   // A disabled block answers SLVERR even outside the page count
   assign alloc_decerr = cfg_i.enable && ({1'b0, stage_q.page} >= cfg_i.page_count);
   assign alloc_disabled = !cfg_i.enable;
 
-  // Older overlapping reads and writes
+  // Older overlapping reads and writes. The AW is compared with every tracker
+  // in its handshake cycle, including a read or write allocated in that
+  // cycle, which is older. The staged sets then lose finished transactions
+  // and gain a read allocated while the AW waits. A read allocated in the
+  // same cycle as the write is younger and is left out.
+  logic [ReadTrackers-1:0]  accept_read_deps;
+  logic [WriteTrackers-1:0] accept_write_deps;
+  logic [ReadTrackers-1:0]  stage_read_deps_q;
+  logic [ReadTrackers-1:0]  stage_read_deps_d;
+  logic [WriteTrackers-1:0] stage_write_deps_q;
+  logic [WriteTrackers-1:0] stage_write_deps_d;
+  logic [ReadTrackers-1:0]  staged_read_deps;
+  logic [WriteTrackers-1:0] staged_write_deps;
+
   always_comb begin
-    alloc_read_deps = '0;
-    alloc_write_deps = '0;
+    accept_read_deps = '0;
+    accept_write_deps = '0;
     for (int r = 0; r < ReadTrackers; r++) begin
-      if (rd_hazard_i[r] && !rd_done_i[r] && rd_page_i[r] == stage_q.page &&
-          overlaps(rd_first_i[r], rd_last_i[r], stage_q.first, stage_q.last)) begin
-        alloc_read_deps[r] = 1'b1;
+      if (rd_hazard_i[r] && !rd_done_i[r] && rd_page_i[r] == decoded.page &&
+          overlaps(rd_first_i[r], rd_last_i[r], decoded.first, decoded.last)) begin
+        accept_read_deps[r] = 1'b1;
       end
+    end
+    if (rd_alloc_i && rd_alloc_page_i == decoded.page &&
+        overlaps(rd_alloc_first_i, rd_alloc_last_i, decoded.first, decoded.last)) begin
+      accept_read_deps[rd_alloc_tag_i] = 1'b1;
     end
     for (int w = 0; w < WriteTrackers; w++) begin
-      if (hazard_o[w] && !done_o[w] && entry_q[w].page == stage_q.page &&
-          overlaps(entry_q[w].first, entry_q[w].last, stage_q.first, stage_q.last)) begin
-        alloc_write_deps[w] = 1'b1;
+      if (hazard_o[w] && !done_o[w] && entry_q[w].page == decoded.page &&
+          overlaps(entry_q[w].first, entry_q[w].last, decoded.first, decoded.last)) begin
+        accept_write_deps[w] = 1'b1;
       end
     end
+    if (alloc_o && stage_q.page == decoded.page &&
+        overlaps(stage_q.first, stage_q.last, decoded.first, decoded.last)) begin
+      accept_write_deps[alloc_tag] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    staged_read_deps = stage_read_deps_q & ~rd_done_i;
+    staged_write_deps = stage_write_deps_q & ~done_o;
+    alloc_read_deps = staged_read_deps;
+    alloc_write_deps = staged_write_deps;
     if (alloc_decerr || alloc_disabled) begin
       alloc_read_deps = '0;
       alloc_write_deps = '0;
     end
+    if (rd_alloc_i && rd_alloc_page_i == stage_q.page &&
+        overlaps(rd_alloc_first_i, rd_alloc_last_i, stage_q.first, stage_q.last)) begin
+      staged_read_deps[rd_alloc_tag_i] = 1'b1;
+    end
   end
+
+  assign stage_read_deps_d = aw_taken ? accept_read_deps : (alloc ? '0 : staged_read_deps);
+  assign stage_write_deps_d = aw_taken ? accept_write_deps : (alloc ? '0 : staged_write_deps);
 
   always_comb begin
     pred_found = 1'b0;
@@ -567,9 +609,13 @@ module mtc_host_write
     if (!rst_ni) begin
       for (int i = 0; i < WriteTrackers; i++) entry_q[i] <= '0;
       stage_q <= '0;
+      stage_read_deps_q <= '0;
+      stage_write_deps_q <= '0;
     end else begin
       entry_q <= entry_d;
       stage_q <= stage_d;
+      stage_read_deps_q <= stage_read_deps_d;
+      stage_write_deps_q <= stage_write_deps_d;
     end
   end
 
