@@ -1,0 +1,200 @@
+#include "races.h"
+
+#include <lz4.h>
+
+#include <set>
+
+#include "mtc_regs.h"
+
+namespace {
+
+constexpr unsigned kSourceMigrate = 3;
+
+}  // namespace
+
+std::shared_ptr<PageBytes> headed_page(Rng& rng, unsigned random_bytes) {
+  auto page = std::make_shared<PageBytes>();
+  for (unsigned i = 0; i < random_bytes; i++) (*page)[i] = uint8_t(rng.next());
+  return page;
+}
+
+int lz4_length(const PageBytes& page) {
+  std::vector<char> out(LZ4_compressBound(4096));
+  return LZ4_compress_default(reinterpret_cast<const char*>(page.data()), out.data(), 4096, int(out.size()));
+}
+
+uint32_t read_counter(Bench& bench, unsigned n) { return bench.apb_read(MTC_COUNTER(n)); }
+
+void mark_referenced(Bench& bench, uint64_t page) {
+  EntryFields fields = unpack_fields(bench.read_raw_entry(page));
+  fields.referenced = true;
+  bench.write_entry(page, fields);
+}
+
+void set_policy(Bench& bench, uint32_t low, uint32_t high, uint64_t sweep_start, uint32_t bw_bytes,
+                uint32_t bw_burst) {
+  bench.apb_write(MTC_LOW_WATERMARK, low);
+  bench.apb_write(MTC_HIGH_WATERMARK, high);
+  bench.apb_write(MTC_SWEEP_START, uint32_t(sweep_start));
+  bench.apb_write(MTC_SWEEP_INTERVAL, 4);
+  bench.apb_write(MTC_BW_BYTES, bw_bytes);
+  bench.apb_write(MTC_BW_BURST, bw_burst);
+}
+
+void quiesce(Bench& bench, uint64_t cycles) {
+  bench.enable(true, false);
+  bench.run(cycles);
+}
+
+uint64_t slot_count(const Layout& layout, unsigned size_class) {
+  return size_class == 0 ? layout.frame_count : layout.class_slot_count[size_class];
+}
+
+uint64_t ring_address(const Layout& layout, unsigned size_class) {
+  uint64_t lines = 0;
+  for (unsigned c = 0; c < size_class; c++) lines += (slot_count(layout, c) + 15) / 16;
+  return layout.ring_base + 128 + 64 * lines;
+}
+
+uint64_t bitmap_address(const Layout& layout, unsigned size_class) {
+  uint64_t lines = 0;
+  for (unsigned c = 0; c < size_class; c++) lines += (slot_count(layout, c) + 511) / 512;
+  return layout.bitmap_base + 64 * lines;
+}
+
+void start_with_rings(Bench& bench, const std::map<unsigned, std::vector<uint32_t>>& rings,
+                      const std::map<unsigned, uint32_t>& bumps, bool migrate) {
+  bench.reset();
+  bench.run(2);
+  bench.program_layout();
+  const Layout& l = bench.model.layout;
+  for (unsigned c = 0; c < 8; c++) {
+    uint64_t slots = slot_count(l, c);
+    uint32_t used = c == 0 ? bench.frames_used : bench.slots_used[c];
+    auto found_bump = bumps.find(c);
+    uint32_t bump = found_bump == bumps.end() ? used : found_bump->second;
+    uint32_t count = 0;
+    auto found_ring = rings.find(c);
+    if (found_ring != rings.end()) {
+      count = uint32_t(found_ring->second.size());
+      bench.near.poke(ring_address(l, c), reinterpret_cast<const uint8_t*>(found_ring->second.data()), 4 * count);
+    }
+    uint32_t words[4] = {0, slots ? uint32_t(count % slots) : 0, count, bump};
+    bench.near.poke(l.ring_base + 16 * c, reinterpret_cast<const uint8_t*>(words), 16);
+  }
+  bench.reserve_bitmap();
+  uint32_t status = bench.command(MTC_OP_RESTORE);
+  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "RESTORE ended with an error (CMD_STATUS %#x)", status);
+  bench.enable(true, migrate);
+}
+
+TableView read_table(Bench& bench) {
+  const Layout& l = bench.model.layout;
+  TableView view;
+  for (uint64_t page = 0; page < l.page_count; page++) {
+    SecdedResult decoded = secded_decode(bench.read_raw_entry(page));
+    if (decoded.kind != SecdedResult::kClean) continue;
+    EntryFields f = unpack_fields(decoded.corrected);
+    view.entries[page] = f;
+    view.states[f.state]++;
+    if (f.state == kNear) {
+      view.incompressible += f.incompressible;
+      auto owner = view.slot_owner[0].emplace(f.frame, page);
+      TB_CHECK(owner.second, "table: frame %u held by pages %#llx and %#llx", f.frame,
+               (unsigned long long)owner.first->second, (unsigned long long)page);
+    } else if (f.state == kQuarantined && f.incompressible) {
+      view.slot_owner[0].emplace(f.frame, page);
+    } else if (f.state == kFar && f.size_class >= 1 && f.size_class <= 7) {
+      unsigned c = f.size_class;
+      view.far_by_class[c]++;
+      uint64_t offset = uint64_t(f.sector) - l.class_sector_base[c];
+      TB_CHECK(f.sector >= l.class_sector_base[c] && offset % c == 0 && offset / c < l.class_slot_count[c],
+               "table: page %#llx sector %u is not a slot of class %u", (unsigned long long)page, f.sector, c);
+      auto owner = view.slot_owner[c].emplace(offset / c, page);
+      TB_CHECK(owner.second, "table: slot %llu of class %u (sector %u) held by pages %#llx and %#llx",
+               (unsigned long long)(offset / c), c, f.sector, (unsigned long long)owner.first->second,
+               (unsigned long long)page);
+    }
+  }
+
+  // Slots of different classes must not overlap either
+  std::map<uint64_t, uint64_t> sector_owner;
+  for (unsigned c = 1; c < 8; c++)
+    for (auto& [slot, page] : view.slot_owner[c])
+      for (unsigned s = 0; s < c; s++) {
+        uint64_t sector = l.class_sector_base[c] + c * slot + s;
+        auto owner = sector_owner.emplace(sector, page);
+        TB_CHECK(owner.second, "table: sector %llu held by pages %#llx and %#llx", (unsigned long long)sector,
+                 (unsigned long long)owner.first->second, (unsigned long long)page);
+      }
+  return view;
+}
+
+RingReport audit_allocator(Bench& bench, const TableView& table) {
+  const Layout& l = bench.model.layout;
+  RingReport report;
+  for (unsigned c = 0; c < 8; c++) {
+    uint64_t slots = slot_count(l, c);
+    if (!slots) continue;
+    uint32_t words[4];
+    bench.near.peek(l.ring_base + 16 * c, reinterpret_cast<uint8_t*>(words), 16);
+    uint32_t head = words[0], tail = words[1], count = words[2], bump = words[3];
+    report.bump[c] = bump;
+    report.ring_entries[c] = count;
+    TB_CHECK(head < slots && tail < slots && count <= slots && bump <= slots,
+             "save area of class %u: head %u tail %u count %u bump %u for %llu slots", c, head, tail, count, bump,
+             (unsigned long long)slots);
+    TB_CHECK(tail == (head + count) % slots, "save area of class %u: tail %u, head %u and count %u", c, tail, head,
+             count);
+
+    std::vector<uint8_t> bits((slots + 511) / 512 * 64);
+    bench.near.peek(bitmap_address(l, c), bits.data(), bits.size());
+    auto bit = [&](uint64_t i) { return (bits[i / 8] >> (i % 8)) & 1; };
+    auto& owners = table.slot_owner[c];
+
+    // Ring entries from head, each a distinct free slot with its bit clear
+    std::set<uint32_t> in_ring;
+    for (uint32_t k = 0; k < count; k++) {
+      uint64_t position = (uint64_t(head) + k) % slots;
+      uint32_t word = 0;
+      bench.near.peek(ring_address(l, c) + 4 * position, reinterpret_cast<uint8_t*>(&word), 4);
+      TB_CHECK(word < bump, "ring of class %u position %llu holds %#x, bump is %u", c,
+               (unsigned long long)position, word, bump);
+      TB_CHECK(in_ring.insert(word).second, "ring of class %u holds slot %u twice", c, word);
+      auto owner = owners.find(word);
+      TB_CHECK(owner == owners.end(), "ring of class %u holds slot %u, which page %#llx owns", c, word,
+               owner == owners.end() ? 0ULL : (unsigned long long)owner->second);
+      TB_CHECK(!bit(word), "ring of class %u holds slot %u with its bitmap bit set", c, word);
+    }
+
+    // Bitmap bits against the owners
+    for (uint64_t i = 0; i < slots; i++) {
+      bool owned = owners.count(i) != 0;
+      if (owned) {
+        TB_CHECK(bit(i), "bitmap bit of class %u slot %llu is clear, but page %#llx owns the slot", c,
+                 (unsigned long long)i, (unsigned long long)owners.at(i));
+        TB_CHECK(i < bump, "class %u slot %llu is owned but lies above bump %u", c, (unsigned long long)i, bump);
+      } else if (!in_ring.count(uint32_t(i))) {
+        TB_CHECK(!bit(i), "bitmap bit of class %u slot %llu is set, but no page owns it and it is not in the ring",
+                 c, (unsigned long long)i);
+        if (i < bump) report.lost[c]++;
+      }
+    }
+  }
+  return report;
+}
+
+void MigrationTraffic::attach(Bench& bench) {
+  bench.near.on_ar = [this, &bench](uint8_t id, uint64_t addr, unsigned len) {
+    if ((id >> 6) == kSourceMigrate) events.push_back(PortEvent{bench.cycle, false, false, addr, 64 * (len + 1)});
+  };
+  bench.near.on_aw = [this, &bench](uint8_t id, uint64_t addr, unsigned len) {
+    if ((id >> 6) == kSourceMigrate) events.push_back(PortEvent{bench.cycle, false, true, addr, 64 * (len + 1)});
+  };
+  bench.far.on_ar = [this, &bench](uint8_t, uint64_t addr, unsigned len) {
+    events.push_back(PortEvent{bench.cycle, true, false, addr, 32 * (len + 1)});
+  };
+  bench.far.on_aw = [this, &bench](uint8_t, uint64_t addr, unsigned len) {
+    events.push_back(PortEvent{bench.cycle, true, true, addr, 32 * (len + 1)});
+  };
+}

@@ -1,0 +1,57 @@
+// Helpers of the migration race, allocator fault and bandwidth cap tests
+#pragma once
+
+#include "tests.h"
+
+// Random head and zero tail, so any LZ4 encoder lands the page in a known size class
+std::shared_ptr<PageBytes> headed_page(Rng& rng, unsigned random_bytes);
+int lz4_length(const PageBytes& page);
+
+uint32_t read_counter(Bench& bench, unsigned n);
+void mark_referenced(Bench& bench, uint64_t page);
+void set_policy(Bench& bench, uint32_t low, uint32_t high, uint64_t sweep_start, uint32_t bw_bytes,
+                uint32_t bw_burst);
+
+// Stops the sweep and lets the jobs in flight finish
+void quiesce(Bench& bench, uint64_t cycles = 8000);
+
+// Allocator areas of the near tier
+uint64_t slot_count(const Layout& layout, unsigned size_class);
+uint64_t ring_address(const Layout& layout, unsigned size_class);
+uint64_t bitmap_address(const Layout& layout, unsigned size_class);
+
+// Restore with ring contents and bump pointers of the test's choosing
+void start_with_rings(Bench& bench, const std::map<unsigned, std::vector<uint32_t>>& rings,
+                      const std::map<unsigned, uint32_t>& bumps, bool migrate);
+
+// Clean entries of the table after a flush, with the owner of every frame and far slot
+struct TableView {
+  std::map<uint64_t, EntryFields> entries;
+  unsigned states[4] = {};
+  unsigned far_by_class[8] = {};
+  unsigned incompressible = 0;
+  std::map<uint64_t, uint64_t> slot_owner[8];
+};
+TableView read_table(Bench& bench);
+
+// After SAVE: ring entries, bitmap and table agree, and returns the slots no one holds
+struct RingReport {
+  unsigned ring_entries[8] = {};
+  unsigned lost[8] = {};
+  uint32_t bump[8] = {};
+};
+RingReport audit_allocator(Bench& bench, const TableView& table);
+
+// Migration traffic at the memory ports, counted at the address handshake
+struct PortEvent {
+  uint64_t cycle;
+  bool far;
+  bool write;
+  uint64_t addr;
+  unsigned bytes;
+};
+
+struct MigrationTraffic {
+  std::vector<PortEvent> events;
+  void attach(Bench& bench);
+};
