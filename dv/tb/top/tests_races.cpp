@@ -183,7 +183,15 @@ TOP_TEST(empty_ring_storm) {
   bench.enable(true, true);
   for (uint64_t page : far_pages) bench.host.push(line_read(uint8_t(page), page, 0, 64));
   bench.drain(200000);
-  bench.run(bench.args.num("quiet_cycles", 30000));
+
+  // Class-1 pages are read faster than the hand comes round, so only class-2 pages are candidates
+  uint64_t refill_end = bench.cycle + bench.args.num("quiet_cycles", 30000);
+  for (unsigned turn = 0; bench.cycle < refill_end; turn++) {
+    uint64_t page = crafted[turn % 10];
+    bench.host.push(line_read(uint8_t(page), page, 63, 1));
+    bench.run(25);
+  }
+  bench.drain(200000);
   quiesce(bench);
   bench.near.on_ar = nullptr;
   uint32_t demotions_refilled = read_counter(bench, MTC_CNT_DEMOTION);
@@ -193,12 +201,11 @@ TOP_TEST(empty_ring_storm) {
           far_pages.size(), refilled.far_by_class[1], refilled.far_by_class[2], demotions_refilled,
           demotions_refilled - demotions_dry, read_counter(bench, MTC_CNT_EMPTY_RING),
           (unsigned long long)(attempts[1] / 4096), (unsigned long long)(attempts[2] / 4096));
-  TB_CHECK(refilled.far_by_class[1] == 3 && refilled.far_by_class[2] == 4,
-           "after the promotions classes 1 and 2 hold %u and %u FAR pages, expected 3 and 4",
-           refilled.far_by_class[1], refilled.far_by_class[2]);
-  TB_CHECK(demotions_refilled - demotions_dry >= far_pages.size(),
-           "%u demotions after %zu slots came back through promotions", demotions_refilled - demotions_dry,
-           far_pages.size());
+  TB_CHECK(refilled.far_by_class[2] == 4,
+           "after the promotions class 2 holds %u FAR pages while %llu demotions of its pages ran, expected 4",
+           refilled.far_by_class[2], (unsigned long long)(attempts[2] / 4096));
+  TB_CHECK(demotions_refilled - demotions_dry >= 4, "%u demotions after four class-2 slots came back",
+           demotions_refilled - demotions_dry);
 
   // Nothing hung, nothing was lost, and no error was reported
   auto counters = bench.read_counters();
@@ -393,7 +400,7 @@ TOP_TEST(race_sweep_demand) {
   for (auto& [when, page] : schedule) {
     if (when > bench.cycle) bench.run(when - bench.cycle);
     uint8_t id = uint8_t(bench.rng.below(32));
-    if (bench.rng.chance(25)) {
+    if (bench.rng.chance(unsigned(bench.args.num("write_percent", 25)))) {
       bench.host.push(line_write(bench.rng, id, page, bench.rng.below(64), 1));
       writes++;
     } else {
@@ -564,6 +571,9 @@ TOP_TEST(bw_cap) {
   bench.enable(true, true);
   unsigned windows = unsigned(bench.args.num("windows", 30));
   bench.run(windows * window);
+  uint32_t jobs_alone = read_counter(bench, MTC_CNT_DEMOTION) + read_counter(bench, MTC_CNT_ZERO_PAGE) +
+                        read_counter(bench, MTC_CNT_INCOMPRESSIBLE) + read_counter(bench, MTC_CNT_PROMOTION) -
+                        jobs_before;
 
   // Demand reads one at a time while the background load runs
   for (unsigned i = 2; i < demands.size(); i++) {
@@ -650,12 +660,12 @@ TOP_TEST(bw_cap) {
     }
   auto counters = bench.read_counters();
   tb_note("bw_cap: BW_BYTES %u BW_BURST %u over %llu cycles: %zu background grants, %llu bytes (%.0f per 1,024 "
-          "cycles), worst window %llu bytes (near %llu, far %llu) at cycle %llu against %llu, %u background jobs "
-          "committed",
+          "cycles), worst window %llu bytes (near %llu, far %llu) at cycle %llu against %llu, %u jobs committed (%u "
+          "before the demand reads)",
           rate, burst, (unsigned long long)cycles, background.size(), (unsigned long long)total,
           double(total) * window / double(cycles), (unsigned long long)worst, (unsigned long long)worst_near,
           (unsigned long long)worst_far, (unsigned long long)worst_cycle, (unsigned long long)(rate + burst),
-          jobs_after - jobs_before);
+          jobs_after - jobs_before, jobs_alone);
   tb_note("bw_cap: near port alone %llu bytes (worst window %llu), far port alone %llu bytes (worst window %llu)",
           (unsigned long long)total_near, (unsigned long long)peak_near, (unsigned long long)total_far,
           (unsigned long long)peak_far);
@@ -670,8 +680,8 @@ TOP_TEST(bw_cap) {
   TB_CHECK(total <= total_bound, "%llu background bytes over %llu cycles, the bucket allows %llu",
            (unsigned long long)total, (unsigned long long)(finish - start), (unsigned long long)total_bound);
   if (rate > 0)
-    TB_CHECK(jobs_after > jobs_before, "no background job committed in %llu cycles at %u bytes per 1,024 cycles",
-             (unsigned long long)cycles, rate);
+    TB_CHECK(jobs_alone > 0, "no background job committed in %u windows at %u bytes per 1,024 cycles", windows,
+             rate);
   TB_CHECK(worst_latency <= 2 * baseline + 1000, "a demand read took %llu cycles under the cap, %llu unloaded",
            (unsigned long long)worst_latency, (unsigned long long)baseline);
   for (auto& d : demands) bench.host.push(line_read(uint8_t(d.page), d.page, 0, 64));
