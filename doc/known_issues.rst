@@ -59,6 +59,30 @@ Failing tests
        that pages own, while the allocator section now also sets the bits of
        slots waiting in the prefetch. The audit has to move after a save or
        learn the prefetch rule.
+   * - ``top_race_sweep_demand_s1`` to ``_s3``
+     - Host reads of referenced FAR pages while the sweep promotes the same
+       pages fire the ``StartStable`` assertions of the decoder and of the
+       migration engine's stream control together, between 1,200 and 2,100
+       cycles into the run, with all four far jobs busy. It happens on every
+       seed tried, also with no host writes (``+write_percent=0``).
+   * - ``top_alloc_shared_slot_back_to_back``
+     - Two FAR entries name one far slot and are read one after the other. The
+       second promotion starts while the first one's slot is still on its way
+       back, and the ``SlotHeldOnce`` assertion of the migration engine fires
+       instead of the allocator logging ``ErrAllocDoubleFree``. A damaged table
+       is untrusted input, so this must end as a logged fault. With 3,000 idle
+       cycles between the reads the double free is logged and dropped as
+       specified (``top_alloc_ring_faults``).
+   * - ``top_bw_cap_slow``, ``top_bw_cap_fast``
+     - The tests count every near and far burst of a background job at its
+       address handshake, and expect at most ``BW_BYTES`` plus ``BW_BURST``
+       bytes in any 1,024 cycles. At 1,024 and 8,192 bytes a window held
+       19,584 bytes (12,288 near, 7,296 far) against 9,216, and at 8,192 and
+       8,192 it held 21,184 (12,288 near, 8,896 far) against 16,384. Each port
+       alone stays within the bound. The interface specification does not say
+       which bytes the cap counts or how background traffic is told apart at
+       the ports, so either that rule is added or the design caps both ports
+       together.
 
 Open weaknesses
 ---------------

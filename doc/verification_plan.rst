@@ -109,6 +109,16 @@ models.
      - one job, the page comes near once
    * - a host write between compression and commit of a demotion, for a compressible, an all-zero and an incompressible page
      - the demotion aborts, the page stays NEAR, the write is kept
+   * - sweep promotions of 48 referenced FAR pages while host reads and writes reach the same pages at random times
+     - every page is promoted exactly once, no frame or slot is lost
+   * - host writes at random times and aimed at demotions under way, with the far write responses held back
+     - at least one demotion aborts, no committed stream lacks a write
+   * - a demotion storm with far regions of three and four slots in classes 1 and 2, under host traffic
+     - the dropped demotions are counted in ``EMPTY_RING``, the pages stay NEAR and read back, and the sweep fills the slots again once promotions free them
+   * - rings restored with a repeated slot, indices past the region and above the bump pointer, a word with bits 31:29 set and a slot that a page owns, and two FAR entries naming one slot
+     - each fault is logged once with its code and slot and the slot is dropped, and after a save the rings, the bitmap and the table give no slot to two owners
+   * - a background-heavy load at several ``BW_BYTES`` and ``BW_BURST`` settings, zero included, with demand reads in the same run
+     - background bytes at the ports stay within the bucket in every 1,024-cycle window, and demand reads are not held
    * - far SLVERR on the last beat of a stream while the near model reorders the frame writes
      - poison, log, page QUARANTINED, the new frame is never reused while a write to it is outstanding
    * - a job watchdog ending with a frame write outstanding, a release command racing a held host write
