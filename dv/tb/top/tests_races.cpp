@@ -207,6 +207,18 @@ TOP_TEST(empty_ring_storm) {
   TB_CHECK(demotions_refilled - demotions_dry >= 4, "%u demotions after four class-2 slots came back",
            demotions_refilled - demotions_dry);
 
+  // Class 1 is left alone again and fills its three slots
+  bench.enable(true, true);
+  bench.run(bench.args.num("quiet_cycles", 30000));
+  quiesce(bench);
+  TableView settled = flushed_table(bench);
+  tb_note("empty_ring_storm: class 1 left alone: FAR by class 1 and 2 = %u %u, DEMOTION %u, EMPTY_RING %u",
+          settled.far_by_class[1], settled.far_by_class[2], read_counter(bench, MTC_CNT_DEMOTION),
+          read_counter(bench, MTC_CNT_EMPTY_RING));
+  TB_CHECK(settled.far_by_class[1] == 3 && settled.far_by_class[2] == 4,
+           "classes 1 and 2 hold %u and %u FAR pages once the sweep runs alone, expected 3 and 4",
+           settled.far_by_class[1], settled.far_by_class[2]);
+
   // Nothing hung, nothing was lost, and no error was reported
   auto counters = bench.read_counters();
   TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0 && counters[MTC_CNT_ALLOC_FAULT] == 0,
@@ -285,6 +297,11 @@ TOP_TEST(alloc_ring_faults) {
       {MTC_ERR_ALLOC_RANGE, (2u << 29) | 6},
       {MTC_ERR_ALLOC_DOUBLE_FREE, (1u << 29) | 0},
   };
+  // No page owns the slot around the misaligned sector until the storm
+  uint64_t misaligned_reads = 0;
+  bench.far.on_ar = [&](uint8_t, uint64_t addr, unsigned) {
+    if (addr / kSectorBytes >= bad.sector - 1 && addr / kSectorBytes <= bad.sector) misaligned_reads++;
+  };
   start_with_rings(bench, rings, bumps, false);
   bench.run(3000);
   uint32_t ring_faults = read_counter(bench, MTC_CNT_ALLOC_FAULT);
@@ -306,6 +323,8 @@ TOP_TEST(alloc_ring_faults) {
   TB_CHECK(bench.far.stats.reads > 0, "no far read at all");
   TB_CHECK(!(bench.command(MTC_OP_RELEASE, misaligned) & MTC_CMD_STATUS_ERROR), "RELEASE failed");
   bench.model.release(misaligned, bench.cycle);
+
+  bench.far.on_ar = nullptr;
 
   // Demotion storm over the repaired rings, with host traffic
   set_policy(bench, 65, 65, 0, 0x100000, 0x100000);
@@ -355,6 +374,8 @@ TOP_TEST(alloc_ring_faults) {
            counters[MTC_CNT_ALLOC_FAULT], expected.size());
   TB_CHECK(bench.apb_read(MTC_IRQ_STATUS) & MTC_IRQ_ALLOC, "ALLOC interrupt status not set");
   TB_CHECK(range_logged, "the misaligned FAR entry was not logged as META_RANGE");
+  TB_CHECK(misaligned_reads == 0, "%llu far reads at the slot of the misaligned entry",
+           (unsigned long long)misaligned_reads);
   TB_CHECK(counters[MTC_CNT_DEMOTION] > 0, "no demotion drew a slot from the repaired rings");
   TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0, "JOB_TIMEOUT %u", counters[MTC_CNT_JOB_TIMEOUT]);
 
