@@ -63,8 +63,9 @@ Failing tests
      - Host reads of referenced FAR pages while the sweep promotes the same
        pages fire the ``StartStable`` assertions of the decoder and of the
        migration engine's stream control together, between 1,200 and 2,100
-       cycles into the run, with all four far jobs busy. It happens on every
-       seed tried, also with no host writes (``+write_percent=0``).
+       cycles into the run. In the traced case (seed 1) all four far IDs had
+       streams in flight. It happens on every seed tried, also with no host
+       writes (``+write_percent=0``).
    * - ``top_alloc_shared_slot_back_to_back``
      - Two FAR entries name one far slot and are read one after the other. The
        second promotion starts while the first one's slot is still on its way
