@@ -111,7 +111,7 @@ models.
      - the demotion aborts, the page stays NEAR, the write is kept
    * - sweep promotions of 48 referenced FAR pages while host reads and writes reach the same pages at random times
      - every page is promoted exactly once, no frame or slot is lost
-   * - host writes at random times and aimed at demotions under way, with the far write responses held back
+   * - host writes at random times and aimed at demotions under way, with a slow far tier
      - at least one demotion aborts, no committed stream lacks a write
    * - a demotion storm with far regions of three and four slots in classes 1 and 2, under host traffic
      - the dropped demotions are counted in ``EMPTY_RING``, the pages stay NEAR and read back, and the sweep fills the slots again once promotions free them
