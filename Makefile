@@ -13,7 +13,7 @@ VERILATOR_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert --timing \
 
 export BUILD VERILATOR VERILATOR_TB_FLAGS JOBS
 
-.PHONY: all lint test elab model coverage formal mutants synth pnr clean
+.PHONY: all lint test elab model coverage formal mutants synth synth-units pnr gates clean
 
 all: lint elab test
 
@@ -40,17 +40,24 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-# Synthesis and timing of the whole block in the stock flow, in a work folder
-# outside the repository
-FLOW_WORK ?= $(or $(TMPDIR),/tmp)/mtc-flow
+# Synthesis and timing in the stock flow, in a work folder outside the
+# repository. MTC_UNIT picks one unit instead of the whole block.
+MTC_UNIT ?= mtc_top
+SYNTH_UNITS := mtc_host mtc_meta mtc_decomp mtc_comp mtc_alloc mtc_migrate mtc_ctrl mtc_near_arb
+FLOW_WORK ?= /tmp/mtc-flow-$(MTC_UNIT)
 FLOW_MAKE = $(MAKE) -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  MTC_ROOT=$(CURDIR) NUM_CORES=$(JOBS) WORK_HOME=$(FLOW_WORK)
+  MTC_ROOT=$(CURDIR) MTC_UNIT=$(MTC_UNIT) NUM_CORES=$(JOBS) WORK_HOME=$(FLOW_WORK)
 
 synth:
 	mkdir -p $(FLOW_WORK)
 	TMPDIR=/tmp $(FLOW_MAKE) synth
-	TMPDIR=/tmp $(FLOW_MAKE) floorplan
+	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl > $(FLOW_WORK)/sta.log 2>&1
 	python3 syn/report.py $(FLOW_WORK)
+
+synth-units:
+	status=0; for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) synth MTC_UNIT=$$unit FLOW_WORK=/tmp/mtc-flow-$$unit || status=1; \
+	done; exit $$status
 
 pnr:
 	mkdir -p $(FLOW_WORK)

@@ -1,6 +1,9 @@
 # OpenROAD flow configuration of the whole block on ASAP7
-export DESIGN_NAME = mtc_top
-export DESIGN_NICKNAME = mtc
+# MTC_UNIT picks one unit of the block (mtc_meta, for example) from the same
+# sources, constraints and macros
+MTC_UNIT ?= mtc_top
+export DESIGN_NAME = $(MTC_UNIT)
+export DESIGN_NICKNAME = $(MTC_UNIT)
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(MTC_ROOT)/,$(shell sed -n '/^[^+]/p' $(MTC_ROOT)/rtl/mtc.f))

@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Cell counts, area and slack from the flow's reports of one or more work folders."""
+import argparse
+import re
+import sys
+from pathlib import Path
+
+MACRO = re.compile(r"^fake(ram|regfile)")
+BIT = re.compile(r"\[\d+\]")
+FLOP = re.compile(r"\$_\w+?_/")
+
+
+def fail(message):
+    print(f"report: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def design_folders(work):
+    folders = sorted(Path(work).glob("reports/asap7/*/base"))
+    if not folders:
+        fail(f"no reports under {work}")
+    return folders
+
+
+def read_stat(folder):
+    path = folder / "synth_stat.txt"
+    if not path.exists():
+        fail(f"missing {path}")
+    cells = area = None
+    macros = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[2] == "cells":
+            cells = int(fields[0])
+        elif len(fields) == 3 and MACRO.match(fields[2]):
+            macros[fields[2]] = macros.get(fields[2], 0) + int(fields[0])
+        match = re.match(r"\s*Chip area for (?:top )?module '\\?(\S+)': ([\d.]+)", line)
+        if match:
+            area = float(match.group(2))
+    if cells is None or area is None:
+        fail(f"no cell count or area in {path}")
+    return cells, area, macros
+
+
+def read_timing(folder):
+    path = folder / "synth_timing.txt"
+    if not path.exists():
+        fail(f"missing {path}")
+    paths = []
+    worst = tns = None
+    in_summary = False
+    for line in path.read_text().splitlines():
+        if line.startswith("Startpoint ") and "Slack" in line:
+            in_summary = True
+            continue
+        if in_summary:
+            if line.startswith("---"):
+                continue
+            if not line.strip():
+                in_summary = False
+                continue
+            match = re.match(r"(\S+) \(([^)]*)\)\s+(\S+) \(([^)]*)\)\s+(-?[\d.]+)", line)
+            if not match:
+                fail(f"unparsed line in {path}: {line!r}")
+            paths.append((float(match.group(5)), match.group(1), match.group(3)))
+        match = re.match(r"worst slack max (-?[\d.]+|INF)", line)
+        if match:
+            worst = float(match.group(1)) if match.group(1) != "INF" else None
+        match = re.match(r"tns max (-?[\d.]+)", line)
+        if match:
+            tns = float(match.group(1))
+    if worst is None or tns is None or not paths:
+        fail(f"no slack figures in {path}")
+    return worst, tns, paths
+
+
+def grouped(paths):
+    groups = {}
+    for slack, start, end in paths:
+        key = tuple(FLOP.sub("/", BIT.sub("[*]", point)) for point in (start, end))
+        worst, count = groups.get(key, (slack, 0))
+        groups[key] = (min(worst, slack), count + 1)
+    return sorted(groups.items(), key=lambda item: item[1][0])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("work", nargs="+")
+    parser.add_argument("--paths", type=int, default=10,
+                        help="worst path groups listed per design")
+    args = parser.parse_args()
+
+    rows = []
+    for work in args.work:
+        for folder in design_folders(work):
+            design = folder.parent.name
+            cells, area, macros = read_stat(folder)
+            worst, tns, paths = read_timing(folder)
+            rows.append((design, cells, area, macros, worst, tns, paths))
+
+    print(f"{'design':<16} {'cells':>8} {'area um2':>10} {'WNS ps':>8} {'TNS ps':>10} failing")
+    for design, cells, area, macros, worst, tns, paths in rows:
+        failing = sum(1 for slack, _, _ in paths if slack < 0)
+        print(f"{design:<16} {cells:>8} {area:>10.1f} {worst:>8.1f} {tns:>10.1f} {failing}")
+    for design, cells, area, macros, worst, tns, paths in rows:
+        if macros:
+            listed = ", ".join(f"{count} x {name}" for name, count in sorted(macros.items()))
+            print(f"{design} macros: {listed}")
+
+    for design, cells, area, macros, worst, tns, paths in rows:
+        print(f"\n{design}: worst path groups at the slow corner")
+        for (start, end), (slack, count) in grouped(paths)[:args.paths]:
+            print(f"  {slack:>8.1f}  {start} -> {end}  ({count} endpoints)")
+
+    if any(worst < 0 for _, _, _, _, worst, _, _ in rows):
+        print("\nreport: negative setup slack", file=sys.stderr)
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
