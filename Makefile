@@ -64,6 +64,18 @@ pnr:
 	TMPDIR=/tmp $(FLOW_MAKE)
 	python3 syn/report.py $(FLOW_WORK)
 
+# The synthesized netlist of make synth, simulated from X in Icarus
+GATES_NETLIST ?= /tmp/mtc-flow-mtc_top/results/asap7/mtc_top/base/1_2_yosys.v
+CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gates:
+	mkdir -p $(BUILD)/gates
+	iverilog -g2012 -o $(BUILD)/gates/tb_gates.vvp -s tb_gates $(CELL_MODELS) syn/macros.v \
+	  $(GATES_NETLIST) dv/tb/gates/tb_gates.sv
+	vvp -n $(BUILD)/gates/tb_gates.vvp | tee $(BUILD)/gates/run.log
+	grep -q "^PASS gates" $(BUILD)/gates/run.log
+
 # Proofs at small sizes; an undecided or failed proof fails the target
 FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 formal:
