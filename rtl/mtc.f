@@ -4,6 +4,7 @@ rtl/common/mtc_secded_pkg.sv
 rtl/common/mtc_fifo.sv
 rtl/common/mtc_rst_sync.sv
 rtl/common/mtc_ram_1r1w.sv
+rtl/common/mtc_ram_1r1w_mask.sv
 rtl/common/mtc_ram_sp.sv
 rtl/common/mtc_crc32.sv
 rtl/common/mtc_secded_enc.sv

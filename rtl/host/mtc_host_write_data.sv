@@ -1,6 +1,6 @@
 // Write data buffer. Host W beats are taken in AW order and merged into the
-// slot of their line. The buffer is split into one 1R1W bank per byte lane,
-// each lane holding the byte and its strobe, so a narrow beat writes only its
+// slot of their line. The buffer is one 1R1W RAM with a write mask, nine bits
+// per byte lane (the byte and its strobe), so a narrow beat writes only its
 // own lanes. The first write to a slot writes every lane, which clears the
 // strobes left by the previous owner. Near W beats read whole lines back in
 // the order of the near AWs.
@@ -174,20 +174,26 @@ module mtc_host_write_data
     end
   end
 
-  for (genvar b = 0; b < Lanes; b++) begin : g_lane
-    mtc_ram_1r1w #(
-      .Width(9),
-      .Depth(WriteSlots)
-    ) u_lane (
-      .clk_i       (clk_i),
-      .write_i     (lane_write[b]),
-      .write_addr_i(w_slot),
-      .write_data_i(lane_in[b]),
-      .read_i      (near_issue),
-      .read_addr_i (near_slot),
-      .read_data_o (lane_out[b])
-    );
+  // One macro-backed RAM for every lane, each lane written under its own mask
+  logic [Lanes-1:0][8:0] lane_mask;
+
+  for (genvar b = 0; b < Lanes; b++) begin : g_lane_mask
+    assign lane_mask[b] = {9{lane_write[b]}};
   end
+
+  mtc_ram_1r1w_mask #(
+    .Width(Lanes * 9),
+    .Depth(WriteSlots)
+  ) u_lanes (
+    .clk_i       (clk_i),
+    .write_i     (w_take),
+    .write_addr_i(w_slot),
+    .write_data_i(lane_in),
+    .write_mask_i(lane_mask),
+    .read_i      (near_issue),
+    .read_addr_i (near_slot),
+    .read_data_o (lane_out)
+  );
 
   // Near W
   mtc_fifo #(
