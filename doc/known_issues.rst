@@ -60,6 +60,35 @@ Failing tests
        slots waiting in the prefetch. The audit has to move after a save or
        learn the prefetch rule.
 
+Failing timing paths
+--------------------
+
+Setup slack at the slow corner before placement, 2,500 ps, from ``make
+synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Reason
+   * - ``mtc_alloc``, ``req_i`` to ``req_ready_o``, -739 ps
+     - The ready output is combinational from the request through a chain
+       of carry logic (a class comparison), so the input-to-output budget of
+       450 ps is far exceeded.
+   * - ``mtc_alloc``, ``cfg_i`` to ``free_ready_o``, -622 ps
+     - Also combinational from input to output, through arithmetic on the
+       layout registers.
+   * - ``mtc_alloc``, ``cfg_i`` to ``ring_count_q``, ``head_q``, ``bump_q``,
+       ``free_inbound_q`` and ``u_layout.ring_line_o``, -130 to -36 ps
+     - Ring and bitmap addresses are computed from the layout registers in
+       the same cycle as the pointer update. The layout registers only change
+       while the block is disabled, so the sums could be registered.
+   * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
+       ``src_rsp_o``, -20 ps
+     - The arbiter selects the request combinationally from its inputs to
+       the near-tier port, so the path is input to output.
+
 Open weaknesses
 ---------------
 
@@ -92,10 +121,16 @@ Open weaknesses
    * - Retry backstop
      - The tracker's waiters share one backstop timer and re-issue between
        one and two ``RETRY_BACKSTOP`` periods after they start waiting.
-   * - Host write buffer area
-     - The write buffer is 64 byte-lane RAMs of 64 by 9 bits, kept in flops,
-       because the RAM wrapper has no write mask. A masked wrapper would map
-       it onto the register-file macros.
+   * - Metadata flag arrays
+     - The valid, dirty, referenced, incompressible and PLRU flags of the
+       1,024 cache sets are 19,456 flops outside the RAM wrappers, read
+       through 1,024-way multiplexers. They are 120,000 of the 198,000
+       generic cells of ``mtc_meta`` before mapping, and technology mapping
+       of the unit did not finish within an hour (``make synth
+       MTC_UNIT=mtc_meta``). Keeping valid and dirty in flops for the
+       single-cycle clear and the scan port, and reading the other flags from
+       a register-file RAM in stage 0 with a bypass of the last write, would
+       remove most of them.
    * - Reset gating
      - The host port gates its valid and ready outputs with ``rst_ni``
        directly, so those outputs have a combinational path from the reset
@@ -113,15 +148,12 @@ Not run
    * - Item
      - Reason
    * - ``make pnr``
-     - The layout of the whole block has not been run. It is outside CI, and
-       at this size it needs the reduced configuration the flow notes call
-       for.
-   * - ``make synth``
-     - Started on the whole block with the stock flow, it had not finished
-       technology mapping when the session ended, so there is no timing
-       figure for the whole block. Unit runs of the compressor and an
-       estimate of the decoder outside the make targets gave no failing path
-       at 2,500 ps before placement, but they are not a sign-off figure.
-   * - Gate-level simulation
-     - The synthesized netlist has not been simulated from unknown values in
-       Icarus.
+     - The block is far past 40,000 cells, so the layout is run unit by unit.
+       Only ``mtc_near_arb`` was started, and its unit-level input-to-output
+       path already fails setup before placement.
+   * - ``make synth`` on ``mtc_top``
+     - The whole block had not finished technology mapping after more than
+       an hour, so there is no timing figure for it. Unit runs of ``mtc_meta`` (timed out
+       after an hour in mapping) and ``mtc_host`` did not finish either.
+   * - Gate-level simulation (``make gates``)
+     - Not run, because no netlist of the whole block exists.

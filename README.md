@@ -111,9 +111,48 @@ that runs the tests, so the compression and latency figures depend on it.
 The decoder rejects zero offsets, which liblz4 1.10 accepts, and that is the
 only disagreement seen in fuzzing.
 
-Synthesis of the whole block (`make synth`) was started with the stock
-OpenROAD flow but did not finish technology mapping within the session, so
-no timing figure for the whole block is given. `make pnr` has not been run.
+## Synthesis and layout
+
+`make synth` runs the stock OpenROAD flow (Yosys with `read_slang`,
+`SYNTH_ARGS = -noabc`) on ASAP7 from `syn/config.mk`, then times the netlist
+with OpenSTA at 2,500 ps at the slow corner (`syn/sta.tcl`) and prints cell
+counts, area and the worst path groups (`syn/report.py`). Before placement
+only data pins are timed, because the synchronized reset is still one
+unbuffered net. Every port has a maximum delay of 40% of the period and a
+minimum delay of 50 ps (`syn/constraints.sdc`). `make synth MTC_UNIT=mtc_meta`
+runs one unit from the same sources, constraints and macros, and
+`make synth-units` runs them all. The work folders are under `/tmp`.
+
+Arrays over 4,096 bits go through the RAM wrappers to the fake macros
+`fakeregfile_64x64`, `fakeregfile_128x64`, `fakeram7_64x256`,
+`fakeram7_128x64`, `fakeram7_256x256` and `fakeram7_2048x39`. Their simulation
+models are in `syn/macros.v`.
+
+| Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
+|---|---|---|---|---|---|
+| `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 |
+| `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 |
+| `mtc_comp` | 90,975 | 27,105 | 60 `fakeregfile_128x64` | +399 | 0 |
+| `mtc_alloc` | 97,204 | 12,231 | none | -739 | 415 |
+| `mtc_host` | not finished | | | | |
+| `mtc_meta` | not finished | | | | |
+| `mtc_decomp` | not finished | | | | |
+| `mtc_migrate` | 62,167 | 8,921 | none | +307 | 0 |
+| `mtc_top` | not finished | | | | |
+
+Figures are from `make synth MTC_UNIT=...` on this design. A unit's ports
+carry the same 40% budget as the block's, so a combinational path from an
+input to an output of a unit has only 450 ps. The failing paths are listed in
+the known issues.
+
+`make gates` simulates the netlist of `make synth` in Icarus with the ASAP7
+cell models, from X, through a cold start and checked host writes and reads
+against a near-tier memory model (`dv/tb/gates/tb_gates.sv`). It has not yet
+been run, because no netlist of the whole block exists.
+
+`make pnr` runs the whole stock flow. The block is far past 40,000 cells, so
+the layout is run unit by unit from the same config and SDC
+(`make pnr MTC_UNIT=mtc_near_arb`).
 
 ## Packages
 
