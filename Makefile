@@ -62,7 +62,8 @@ synth-units:
 pnr:
 	mkdir -p $(FLOW_WORK)
 	TMPDIR=/tmp $(FLOW_MAKE)
-	python3 syn/report.py $(FLOW_WORK)
+	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl > $(FLOW_WORK)/pnr_sta.log 2>&1
+	python3 syn/report.py --layout $(FLOW_WORK)
 
 # The synthesized netlist of make synth, simulated from X in Icarus
 GATES_NETLIST ?= /tmp/mtc-flow-mtc_top/results/asap7/mtc_top/base/1_2_yosys.v

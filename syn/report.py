@@ -74,6 +74,32 @@ def read_timing(folder):
     return worst, tns, paths
 
 
+def read_layout(folder):
+    slacks = {}
+    for path in sorted(folder.glob("pnr_timing_*.txt")):
+        corner = path.stem.split("_")[-1]
+        text = path.read_text()
+        setup = re.search(r"worst slack max (-?[\d.]+)", text)
+        hold = re.search(r"worst slack min (-?[\d.]+)", text)
+        if not setup or not hold:
+            fail(f"no slack figures in {path}")
+        slacks[corner] = (float(setup.group(1)), float(hold.group(1)))
+    if sorted(slacks) != ["BC", "WC"]:
+        fail(f"corner reports missing in {folder}")
+    drc = folder / "5_route_drc.rpt"
+    if not drc.exists():
+        fail(f"missing {drc}")
+    violations = drc.read_text().count("violation type")
+    routed = folder / "pnr_routed.txt"
+    if not routed.exists():
+        fail(f"missing {routed}")
+    match = re.search(r"routed ([01])", routed.read_text())
+    if not match:
+        fail(f"unparsed {routed}")
+    unrouted = match.group(1) == "0"
+    return slacks, violations, unrouted
+
+
 def grouped(paths):
     groups = {}
     for slack, start, end in paths:
@@ -86,9 +112,24 @@ def grouped(paths):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work", nargs="+")
+    parser.add_argument("--layout", action="store_true",
+                        help="report the routed design instead of the synthesized one")
     parser.add_argument("--paths", type=int, default=10,
                         help="worst path groups listed per design")
     args = parser.parse_args()
+
+    if args.layout:
+        bad = False
+        for work in args.work:
+            for folder in design_folders(work):
+                slacks, violations, unrouted = read_layout(folder)
+                figures = "  ".join(f"{corner} setup {setup:.1f} hold {hold:.1f}"
+                                    for corner, (setup, hold) in sorted(slacks.items()))
+                state = "nets left unrouted" if unrouted else "every net routed"
+                print(f"{folder.parent.name}: {figures}  DRC {violations}  {state}")
+                bad |= violations > 0 or unrouted
+                bad |= any(min(pair) < 0 for pair in slacks.values())
+        sys.exit(1 if bad else 0)
 
     rows = []
     for work in args.work:

@@ -1,0 +1,16 @@
+# Setup and hold slack of the routed design at each corner
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+
+foreach corner $::env(CORNERS) {
+  set report $::env(REPORTS_DIR)/pnr_timing_$corner.txt
+  report_worst_slack -max -corner $corner -digits 1 > $report
+  report_worst_slack -min -corner $corner -digits 1 >> $report
+  report_checks -path_delay min_max -corner $corner -group_path_count 3 -format summary >> $report
+}
+
+set routed [open $::env(REPORTS_DIR)/pnr_routed.txt w]
+puts $routed "routed [design_is_routed]"
+close $routed
