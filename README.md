@@ -121,37 +121,47 @@ only data pins are timed, because the synchronized reset is still one
 unbuffered net. Every port has a maximum delay of 40% of the period and a
 minimum delay of 50 ps (`syn/constraints.sdc`). `make synth MTC_UNIT=mtc_meta`
 runs one unit from the same sources, constraints and macros, and
-`make synth-units` runs them all. The work folders are under `/tmp`.
+`make synth-units` runs them all, each in its own work folder outside the
+repository (`FLOW_WORK`).
 
 Arrays over 4,096 bits go through the RAM wrappers to the fake macros
 `fakeregfile_64x64`, `fakeregfile_128x64`, `fakeram7_64x256`,
 `fakeram7_128x64`, `fakeram7_256x256` and `fakeram7_2048x39`. Their simulation
 models are in `syn/macros.v`.
 
-| Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
-|---|---|---|---|---|---|
-| `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 |
-| `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 |
-| `mtc_comp` | 90,975 | 27,105 | 60 `fakeregfile_128x64` | +399 | 0 |
-| `mtc_alloc` | 97,204 | 12,231 | none | -739 | 415 |
-| `mtc_host` | not finished | | | | |
-| `mtc_meta` | not finished | | | | |
-| `mtc_decomp` | not finished | | | | |
-| `mtc_migrate` | 62,167 | 8,921 | none | +307 | 0 |
-| `mtc_top` | not finished | | | | |
+| Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints | Yosys CPU time |
+|---|---|---|---|---|---|---|
+| `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 | 23 s |
+| `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
+| `mtc_migrate` | 62,167 | 8,921 | none | +307 | 0 | 168 s |
+| `mtc_comp` | 90,975 | 27,105 | 60 `fakeregfile_128x64` | +399 | 0 | 466 s |
+| `mtc_alloc` | 97,204 | 12,231 | none | -739 | 415 | 445 s |
+| `mtc_decomp` | not finished | | | | | |
+| `mtc_host` | not finished | | | | | |
+| `mtc_meta` | not finished | | | | | over an hour |
+| `mtc_top` | not finished | | | | | |
 
-Figures are from `make synth MTC_UNIT=...` on this design. A unit's ports
-carry the same 40% budget as the block's, so a combinational path from an
-input to an output of a unit has only 450 ps. The failing paths are listed in
-the known issues.
+Figures are from `make synth MTC_UNIT=...` on this design. Most of the time
+is spent in technology mapping. That of `mtc_meta` did not finish within an
+hour, because its cache flags are 19,456 flops outside the RAM wrappers (see
+the known issues). The host write buffer now sits in nine `fakeregfile_64x64`
+macros behind a masked RAM wrapper, which took the host port from about
+300,000 to 222,000 generic gates before mapping. A unit's ports carry the
+same 40% budget as the block's, so a combinational path from an input to an
+output of a unit has only 450 ps. The failing paths are listed in the known
+issues.
 
 `make gates` simulates the netlist of `make synth` in Icarus with the ASAP7
 cell models, from X, through a cold start and checked host writes and reads
-against a near-tier memory model (`dv/tb/gates/tb_gates.sv`). It has not yet
-been run, because no netlist of the whole block exists.
+against a near-tier memory model (`dv/tb/gates/tb_gates.sv`). It checks that
+every valid, ready and interrupt output is known from the first cycle of
+reset on. It has not been run, because no netlist of the whole block exists
+yet.
 
-`make pnr` runs the whole stock flow. The block is far past 40,000 cells, so
-the layout is run unit by unit from the same config and SDC
+`make pnr` runs the whole stock flow and then reports setup and hold slack of
+the routed design at both corners, router DRC violations and unrouted nets
+(`syn/pnr_sta.tcl`, `syn/report.py --layout`). The block is far past 40,000
+cells, so the layout is run unit by unit from the same config and SDC
 (`make pnr MTC_UNIT=mtc_near_arb`).
 
 ## Packages
