@@ -149,8 +149,11 @@ Not run
      - Reason
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit.
-       Only ``mtc_near_arb`` was started, and its unit-level input-to-output
-       path already fails setup before placement.
+       Only ``make pnr MTC_UNIT=mtc_near_arb`` was started. It stopped at pin
+       placement, because the unit's 6,192 port bits need a die perimeter of
+       594 um and 40% utilization gives 168 um. Its input-to-output path also
+       fails setup before placement. No unit has been routed, so there is no
+       setup, hold or DRC figure after layout.
    * - ``make synth`` on ``mtc_top``
      - The whole block had not finished technology mapping after more than
        an hour, so there is no timing figure for it. Unit runs of ``mtc_meta`` (timed out

@@ -162,7 +162,9 @@ yet.
 the routed design at both corners, router DRC violations and unrouted nets
 (`syn/pnr_sta.tcl`, `syn/report.py --layout`). The block is far past 40,000
 cells, so the layout is run unit by unit from the same config and SDC
-(`make pnr MTC_UNIT=mtc_near_arb`).
+(`make pnr MTC_UNIT=mtc_near_arb`). No unit has been routed yet. The one run
+started, of `mtc_near_arb`, stopped at pin placement, because the unit has
+more port bits than its die edge can hold at 40% utilization.
 
 ## Packages
 
