@@ -1,7 +1,4 @@
-// Simulation models of the ASAP7 fake memory macros used by the RAM wrappers.
-// Synthesis and the structural checks read them as black boxes. An unknown
-// enable or address on a write corrupts the whole array, so a gate-level run
-// from X cannot hide a bad write.
+// Simulation models of the ASAP7 memory macros, black boxes to synthesis
 
 module fakeregfile_64x64 (
   input               wclk,
@@ -17,6 +14,8 @@ module fakeregfile_64x64 (
   reg [63:0] storage [0:63];
   integer row;
 
+  // An unknown enable or address on a write corrupts the whole array, so a
+  // run from X cannot hide a bad write.
   always @(posedge wclk) begin
     if (wen_in === 1'bx || (wen_in && ^waddr_in === 1'bx)) begin
       for (row = 0; row < 64; row = row + 1) storage[row] <= {64{1'bx}};

@@ -1,6 +1,4 @@
-// Gate-level bench of the synthesized mtc_top. The netlist starts from X, and
-// after reset a cold start (layout, INIT, enable) is followed by checked host
-// writes and reads against a zero-latency near-tier memory.
+// Gate-level bench of the synthesized top, started from X
 `timescale 1ns / 10ps
 module tb_gates;
   localparam int HostAddrW = 39;
