@@ -76,6 +76,35 @@ Failing tests
        the ports, so either that rule is added or the design caps both ports
        together.
 
+Failing timing paths
+--------------------
+
+Setup slack at the slow corner before placement, 2,500 ps, from ``make
+synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Reason
+   * - ``mtc_alloc``, ``req_i`` to ``req_ready_o``, -739 ps
+     - The ready output is combinational from the request through a chain
+       of carry logic (a class comparison), so the input-to-output budget of
+       450 ps is far exceeded.
+   * - ``mtc_alloc``, ``cfg_i`` to ``free_ready_o``, -622 ps
+     - Also combinational from input to output, through arithmetic on the
+       layout registers.
+   * - ``mtc_alloc``, ``cfg_i`` to ``ring_count_q``, ``head_q``, ``bump_q``,
+       ``free_inbound_q`` and ``u_layout.ring_line_o``, -130 to -36 ps
+     - Ring and bitmap addresses are computed from the layout registers in
+       the same cycle as the pointer update. The layout registers only change
+       while the block is disabled, so the sums could be registered.
+   * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
+       ``src_rsp_o``, -20 ps
+     - The arbiter selects the request combinationally from its inputs to
+       the near-tier port, so the path is input to output.
+
 Open weaknesses
 ---------------
 
@@ -133,6 +162,16 @@ Open weaknesses
        decision) is not pipelined further. A metadata hit already uses all 6
        cycles the target allows (``top_perf_hit_latency``), so a stage added
        on the hit path would miss it. Neither unit has a timing figure yet.
+   * - Metadata flag arrays
+     - The valid, dirty, referenced, incompressible and PLRU flags of the
+       1,024 cache sets are 19,456 flops outside the RAM wrappers, read
+       through 1,024-way multiplexers. They are 120,000 of the 198,000
+       generic cells of ``mtc_meta`` before mapping, and technology mapping
+       of the unit did not finish within an hour (``make synth
+       MTC_UNIT=mtc_meta``). Keeping valid and dirty in flops for the
+       single-cycle clear and the scan port, and reading the other flags from
+       a register-file RAM in stage 0 with a bypass of the last write, would
+       remove most of them.
    * - Formatting
      - Not every file has been run through Verible's formatter.
 
@@ -146,15 +185,15 @@ Not run
    * - Item
      - Reason
    * - ``make pnr``
-     - The layout of the whole block has not been run. It is outside CI, and
-       at this size it needs the reduced configuration the flow notes call
-       for.
-   * - ``make synth``
-     - Started on the whole block with the stock flow, it had not finished
-       technology mapping when the session ended, so there is no timing
-       figure for the whole block. Unit runs of the compressor and an
-       estimate of the decoder outside the make targets gave no failing path
-       at 2,500 ps before placement, but they are not a sign-off figure.
-   * - Gate-level simulation
-     - The synthesized netlist has not been simulated from unknown values in
-       Icarus.
+     - The block is far past 40,000 cells, so the layout is run unit by unit.
+       Only ``make pnr MTC_UNIT=mtc_near_arb`` was started. It stopped at pin
+       placement, because the unit's 6,192 port bits need a die perimeter of
+       594 um and 40% utilization gives 168 um. Its input-to-output path also
+       fails setup before placement. No unit has been routed, so there is no
+       setup, hold or DRC figure after layout.
+   * - ``make synth`` on ``mtc_top``
+     - The whole block had not finished technology mapping after more than
+       an hour, so there is no timing figure for it. Unit runs of ``mtc_meta`` (timed out
+       after an hour in mapping) and ``mtc_host`` did not finish either.
+   * - Gate-level simulation (``make gates``)
+     - Not run, because no netlist of the whole block exists.

@@ -16,7 +16,7 @@ $(BUILD)/host/Vtb_host: $(HOST_SOURCES)
 # Write buffer RAM tiled from the register-file macro models
 BENCHES += host_ram
 
-HOST_RAM_SOURCES := syn/macros_sim.v rtl/common/mtc_ram_1r1w_mask.sv dv/tb/host/tb_host_ram.sv
+HOST_RAM_SOURCES := syn/macros.v rtl/common/mtc_ram_1r1w_mask.sv dv/tb/host/tb_host_ram.sv
 
 bench-host_ram: $(BUILD)/host_ram/Vtb_host_ram
 
