@@ -583,8 +583,10 @@ module mtc_alloc
                           < WriteErrors;
   assign ring_aw_line  = ring_line[spill_class] + LineAddrW'(tail_q[spill_class][CountW-1:4]);
 
-  // Near port
+  // Near port. Both save lines share one ID, so their responses come back in
+  // line order and the response count names the line.
   logic [1:0] cmd_lines_q;
+  logic [1:0] cmd_responses_q;
   logic       restore_ar_take;
   logic       save_aw_take;
   logic       restore_r_valid;
@@ -652,11 +654,11 @@ module mtc_alloc
     .slot_syndrome_i ({retire_class, retire_index}),
     .read_valid_i    ((refill_r_valid || restore_r_valid) && r_error),
     .read_syndrome_i (refill_r_valid ? {refill_class, SectorW'(refill_ar_line)}
-                                     : {ClassW'(0), SectorW'(cmd_lines_q)}),
+                                     : {ClassW'(0), SectorW'(cmd_responses_q)}),
     .write_valid_i   (((ring_b_valid || save_b_valid) && b_error) || bitmap_late_error),
     .write_syndrome_i(bitmap_late_error ? bitmap_late_syndrome
                       : ring_b_valid ? {ring_write_class, SectorW'(0)}
-                      : {ClassW'(0), SectorW'(cmd_lines_q)}),
+                      : {ClassW'(0), SectorW'(cmd_responses_q)}),
     .read_count_o    (read_error_count),
     .write_count_o   (write_error_count),
     .idle_o          (errors_idle),
@@ -665,7 +667,6 @@ module mtc_alloc
 
 
   // Save and restore
-  logic [1:0] cmd_responses_q;
   logic       cmd_restore_q;
   logic       cmd_error_q;
   logic       quiet;

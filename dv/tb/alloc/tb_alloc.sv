@@ -77,6 +77,7 @@ module tb_alloc;
   int                   ready_percent = 70;
   int                   max_latency = 30;
   int                   error_percent = 0;
+  longint               error_line = -1;
 
   function automatic logic [NearDataW-1:0] line_value(input logic [LineAddrW-1:0] line);
     return memory.exists(line) ? memory[line] : '0;
@@ -115,7 +116,8 @@ module tb_alloc;
         near_rsp.r_valid = 1'b1;
         near_rsp.r.id    = reads[r_pick].id;
         near_rsp.r.data  = line_value(reads[r_pick].line);
-        near_rsp.r.resp  = ($urandom_range(0, 99) < error_percent) ? RespSlverr : RespOkay;
+        near_rsp.r.resp  = ($urandom_range(0, 99) < error_percent
+                            || longint'(reads[r_pick].line) == error_line) ? RespSlverr : RespOkay;
         near_rsp.r.last  = 1'b1;
       end
       b_pick = pick(responses);
@@ -131,6 +133,7 @@ module tb_alloc;
     if (rst_n) begin
       // ready rises one cycle after reset, before any read or write can be issued
       if (cycle > reset_cycle + 1) check(near_req.r_ready && near_req.b_ready, "R and B ready held high");
+      if (near_rsp.r_valid && longint'(reads[r_pick].line) == error_line) error_line = -1;
       if (near_rsp.r_valid) reads.delete(r_pick);
       if (near_rsp.b_valid) responses.delete(b_pick);
       if (near_rsp.r_valid && near_rsp.r.resp != RespOkay) read_errors_sent++;
@@ -771,6 +774,59 @@ module tb_alloc;
     check(reports.size() == 0, $sformatf("%0d unexpected reports", reports.size()));
   endtask
 
+  // An error response on a ring refill read drops the entries of that line and
+  // is reported with the class and the line address, and one on a save line
+  // read fails the restore and reports the line number
+  task automatic test_read_error_reports();
+    bit failed;
+    longint unsigned ring_line;
+    int answers_before;
+    memory.delete();
+    reports.delete();
+    for (int size_class = 0; size_class < NumClasses; size_class++) owned[size_class].delete();
+    program_layout();
+    for (int size_class = 0; size_class < NumClasses; size_class++) write_save(size_class, 0, 0, 0, 0);
+    write_save(5, 0, 4, 4, 10);
+    for (int entry = 0; entry < 4; entry++) poke_word(ring_address(5, entry), entry);
+    for (int index = 4; index < 10; index++) begin
+      set_bitmap_bit(5, index, 1);
+      owned[5][index] = 1;
+    end
+
+    // the second save line fails: the restore reports line 1 and ends with an error
+    reset_dut();
+    error_line = longint'(line_of(RingBase)) + 1;
+    run_command(AllocCmdRestore, failed);
+    check(failed, "restore with a failed save line ends with an error");
+    repeat (20) @(posedge clk);
+    expect_report(ErrNearSlverr, {3'd0, 29'd1});
+    foreach (reports[index]) $display("report %s syndrome %h", reports[index].code.name(), reports[index].syndrome);
+    check(reports.size() == 0, $sformatf("%0d further reports after the failed restore", reports.size()));
+
+    // a clean restore, then the refill read of class 5 fails
+    reset_dut();
+    run_command(AllocCmdRestore, failed);
+    check(!failed, "restore without error");
+    ring_line = ring_address(5, 0) >> 6;
+    error_line = longint'(ring_line);
+    cfg.enable = 1'b1;
+    repeat (400) @(posedge clk);
+    check(error_line < 0, "the refill read of class 5 was answered");
+    expect_report(ErrNearSlverr, {3'd5, SectorW'(ring_line)});
+    check(reports.size() == 0, $sformatf("%0d further reports after the refill error", reports.size()));
+
+    // slots 0 to 3 went with the line, so class 5 hands out 10 onwards
+    answers_before = empty_answers;
+    for (int request = 0; request < 3; request++) allocate(5);
+    settle();
+    check(owned[5].exists(10) && owned[5].exists(11) && owned[5].exists(12),
+          "class 5 continued from the bump pointer");
+    for (int index = 0; index < 4; index++) begin
+      check(!owned[5].exists(index), $sformatf("class 5 slot %0d of the failed line stayed out", index));
+    end
+    check(empty_answers == answers_before, "no empty answer from class 5");
+  endtask
+
   initial begin
     #4000000;
     $fatal(1, "tb_alloc: watchdog expired at cycle %0d", cycle);
@@ -801,6 +857,7 @@ module tb_alloc;
     test_save_and_restore();
     check(reports.size() == 0, $sformatf("%0d unexpected reports", reports.size()));
     test_near_errors();
+    test_read_error_reports();
 
     check(fast_answers > 100, $sformatf("only %0d answers timed from a filled prefetch", fast_answers));
     $display("tb_alloc: %0d answers from a filled prefetch, worst %0d cycles from request to answer",
