@@ -158,7 +158,6 @@ module mtc_alloc
   logic               answer_ok_q;
   logic [ClassW-1:0]  answer_class_q;
   logic [SectorW-1:0] answer_index_q;
-  logic [SectorW-1:0] answer_scaled;
   logic [SectorW-1:0] answer_sector;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,16 +177,28 @@ module mtc_alloc
   end
 
   // First sector of slot i is base + class * i, with the class size taken
-  // apart into shifted copies of i
-  always_comb begin
-    answer_scaled = '0;
-    if (answer_class_q[0]) answer_scaled = answer_scaled + answer_index_q;
-    if (answer_class_q[1]) answer_scaled = answer_scaled + (answer_index_q << 1);
-    if (answer_class_q[2]) answer_scaled = answer_scaled + (answer_index_q << 2);
-  end
+  // apart into shifted copies of i. The four terms go through two carry-save
+  // steps into a single adder, because four chained adders do not fit in a
+  // cycle. Class 0 counts as size 1 with base 0, so its sector is the frame.
+  logic [SectorW-1:0] term_one;
+  logic [SectorW-1:0] term_two;
+  logic [SectorW-1:0] term_four;
+  logic [SectorW-1:0] term_base;
+  logic [SectorW-1:0] save_sum;
+  logic [SectorW-1:0] save_carry;
+  logic [SectorW-1:0] final_sum;
+  logic [SectorW-1:0] final_carry;
 
-  assign answer_sector = (answer_class_q == '0) ? answer_index_q
-                       : cfg_i.class_sector_base[answer_class_q] + answer_scaled;
+  assign term_one  = (answer_class_q[0] || answer_class_q == '0) ? answer_index_q : '0;
+  assign term_two  = answer_class_q[1] ? (answer_index_q << 1) : '0;
+  assign term_four = answer_class_q[2] ? (answer_index_q << 2) : '0;
+  assign term_base = (answer_class_q == '0) ? '0 : cfg_i.class_sector_base[answer_class_q];
+
+  assign save_sum    = term_one ^ term_two ^ term_four;
+  assign save_carry  = ((term_one & term_two) | (term_one & term_four) | (term_two & term_four)) << 1;
+  assign final_sum   = save_sum ^ save_carry ^ term_base;
+  assign final_carry = ((save_sum & save_carry) | (save_sum & term_base) | (save_carry & term_base)) << 1;
+  assign answer_sector = final_sum + final_carry;
 
   // Free-side division
   logic               free_valid;
@@ -830,7 +841,6 @@ module mtc_alloc
 
   // Answers and frame supply
   logic [FrameCountW-1:0] frames_unused;
-  logic [FrameCountW-1:0] frames_refilling;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -846,9 +856,27 @@ module mtc_alloc
     end
   end
 
+  // The free-frame sum has two wide terms (the ring count and the unused
+  // frames) and four narrow ones. The narrow ones are added first, in
+  // parallel with the subtract, and the three results meet in one carry-save
+  // step ahead of the last adder.
+  localparam int unsigned NarrowW = 8;
+
+  logic [NarrowW-1:0]     frames_refilling;
+  logic [NarrowW-1:0]     narrow_sum;
+  logic [FrameCountW-1:0] frames_narrow;
+  logic [FrameCountW-1:0] frames_sum;
+  logic [FrameCountW-1:0] frames_carry;
+
   assign frames_unused    = (bump_q[0] < slots[0]) ? FrameCountW'(slots[0] - bump_q[0]) : '0;
-  assign frames_refilling = FrameCountW'(refill_inbound_q[0])
-                          + ((refill_active && refill_class == '0) ? FrameCountW'(refill_held) : '0);
+  assign frames_refilling = NarrowW'(refill_inbound_q[0])
+                          + ((refill_active && refill_class == '0) ? NarrowW'(refill_held) : '0);
+  assign narrow_sum       = NarrowW'(prefetch_count_q[0]) + frames_refilling + NarrowW'(transit_q[0]);
+  assign frames_narrow    = FrameCountW'(narrow_sum);
+  assign frames_sum       = frames_narrow ^ FrameCountW'(ring_count_q[0]) ^ frames_unused;
+  assign frames_carry     = ((frames_narrow & FrameCountW'(ring_count_q[0]))
+                             | (frames_narrow & frames_unused)
+                             | (FrameCountW'(ring_count_q[0]) & frames_unused)) << 1;
 
   assign frame_avail_o = prefetch_count_q[0] != '0 || bump_q[0] < slots[0]
                        || ring_count_q[0] != '0 || transit_q[0] != '0
@@ -858,8 +886,7 @@ module mtc_alloc
     if (!rst_ni) begin
       free_frames_o <= '0;
     end else begin
-      free_frames_o <= FrameCountW'(prefetch_count_q[0]) + frames_refilling
-                     + FrameCountW'(ring_count_q[0]) + FrameCountW'(transit_q[0]) + frames_unused;
+      free_frames_o <= frames_sum + frames_carry;
     end
   end
 
@@ -905,6 +932,14 @@ module mtc_alloc
   `MTC_COVER(BumpRefill, entry_take && entry_bump, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
+  // The carry-save sum is the base plus the product
+  logic [SectorW-1:0] answer_product;
+
+  assign answer_product = term_base + SectorW'(answer_index_q * ((answer_class_q == '0) ? SectorW'(1)
+                                                                 : SectorW'(answer_class_q)));
+
+  `MTC_ASSERT(SectorIsBasePlusProduct, answer_valid_q |-> answer_sector == answer_product, clk_i, rst_ni)
+
   // A slot never sits in a prefetch twice
   logic push_in_prefetch;
 

@@ -110,22 +110,40 @@ module mtc_alloc_refill
     end
   end
 
-  // Entries up to the end of the line, the end of the ring or the last entry
+  // Entries up to the end of the line, the end of the ring or the last entry.
+  // The three candidate heads are formed in parallel with the compares, so
+  // the path holds one subtract and one compare rather than a subtract, an
+  // add and a compare in a row.
   logic [CountW-1:0]      head;
   logic [CountW-1:0]      to_wrap;
   logic [CountW-1:0]      ring_count;
+  logic [EntryCountW-1:0] line_rest;
+  logic [CountW-1:0]      line_end;
+  logic [CountW-1:0]      ring_end;
+  logic                   wrap_first;
+  logic                   count_first;
   logic [EntryCountW-1:0] size;
 
-  assign head       = head_i[class_q];
-  assign to_wrap    = slots_i[class_q] - head;
-  assign ring_count = ring_count_i[class_q];
+  assign head        = head_i[class_q];
+  assign to_wrap     = slots_i[class_q] - head;
+  assign ring_count  = ring_count_i[class_q];
+  assign line_rest   = EntryCountW'(RingLineEntries) - EntryCountW'(head[3:0]);
+  assign line_end    = {head[CountW-1:4] + 1'b1, 4'd0};
+  assign ring_end    = head + ring_count;
+  assign wrap_first  = to_wrap < CountW'(line_rest) || to_wrap == CountW'(line_rest);
+  assign count_first = ring_count < CountW'(line_rest) && ring_count < to_wrap;
 
   always_comb begin
-    size = EntryCountW'(RingLineEntries) - EntryCountW'(head[3:0]);
-    if (to_wrap < CountW'(size)) size = EntryCountW'(to_wrap);
-    if (ring_count < CountW'(size)) size = EntryCountW'(ring_count);
-    head_next_o = head + CountW'(size);
-    if (head_next_o == slots_i[class_q]) head_next_o = '0;
+    if (count_first) begin
+      size        = EntryCountW'(ring_count);
+      head_next_o = ring_end;
+    end else if (wrap_first) begin
+      size        = EntryCountW'(to_wrap);
+      head_next_o = '0;
+    end else begin
+      size        = line_rest;
+      head_next_o = line_end;
+    end
   end
 
   assign take_o       = state_q == RefillSize;
