@@ -12,7 +12,10 @@ initializing after a cold start.
 Every slot is checked against an allocation bitmap in the near tier, one bit
 per slot, when it enters the prefetch and when it is freed. The bit is set
 while the slot belongs to a page or waits in the prefetch, and clear while it
-is in the ring. A check that fails drops the slot and reports it, so a damaged
+is in the ring or above the bump pointer. The check that lets a slot into the
+prefetch sets its bit, so that a request can be answered without a near-tier
+access. A running block therefore shows every prefetched slot as used (see
+Save and restore for how the bitmap is compared with the table). A check that fails drops the slot and reports it, so a damaged
 ring or a repeated free can never give one sector to two pages. Because the
 prefetch holds only checked slots, a request is answered without a near-tier
 access.
@@ -226,7 +229,8 @@ disabled. They wait until the allocator is idle.
 
 A save drains every prefetch into the ring tails, clearing the bitmap bit of
 each drained slot, waits for all ring writes to complete, and then writes the
-two save lines. While the drain runs, ``free_frames_o`` leaves out the
+two save lines. The allocator keeps its pointers afterwards, so the block can
+be enabled again without a restore. While the drain runs, ``free_frames_o`` leaves out the
 drained frames that are between the prefetch and the ring. A restore reads the two save
 lines, loads the pointers and empties every prefetch. The command reports an
 error when any of these near accesses answers with an error, and a restore
@@ -236,3 +240,12 @@ The ring and bitmap bases are a running sum over the classes that takes a few
 cycles to settle, so the allocator accepts no request for 15 cycles after
 ``ENABLE`` rises and after each command starts. The layout must not change
 while a migration job is still running.
+
+After a save, and before the block is enabled again, the bitmap matches the
+table. A bit is set exactly when its slot belongs to a page, every other slot
+below the bump pointer is in its ring once, and no slot at or above the bump
+pointer is in use. ``FREE_FRAMES`` then equals ``FRAME_COUNT`` less the frames
+held by pages. A testbench audits the bitmap this way. It flushes the metadata
+cache, clears ``ENABLE``, lets the jobs in flight finish, runs ``SAVE`` and
+compares. Frames and slots that were retired, and the locations of
+QUARANTINED pages, cannot be told apart from leaked ones this way.

@@ -154,8 +154,9 @@ line of ``dv/tests.list``, a model is run by ``make model``, and a proof by
      - serious
      - An allocator save writes prefetched slots back and saves every
        pointer in the near tier, and a restore reads them back.
-     - ``top_save_restore_live`` (every page reads back, but the test fails
-       its bitmap audit and is listed in the known issues), ``alloc_seed1``
+     - ``top_save_restore_live`` (every page reads back, and an audit after
+       a second save finds the bitmap, the rings and ``FREE_FRAMES`` in
+       agreement with the table), ``alloc_seed1``
    * - R2-5
      - With a full near tier, writes to FAR pages lose every freed frame to
        read promotions and time out.

@@ -48,17 +48,6 @@ Failing tests
      - Reason
    * - ``top_perf_far_latency``
      - The metadata-miss case above.
-   * - ``top_save_restore_live``
-     - Flush, allocator save, reset and restore with live pages work (every
-       page reads back, free frames match, demotions follow with no
-       allocator fault), but the bitmap audit after the save finds the bit
-       of class-0 slot 11 set for a slot no page owns. The cause is not yet
-       known.
-   * - ``top_zero_pages_bitmap``
-     - The bench's bitmap audit after a flush expects a bit only for slots
-       that pages own, while the allocator section now also sets the bits of
-       slots waiting in the prefetch. The audit has to move after a save or
-       learn the prefetch rule.
 
 Open weaknesses
 ---------------

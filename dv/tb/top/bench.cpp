@@ -554,25 +554,69 @@ void Bench::audit(bool flush) {
           counts[3]);
 }
 
-// A bitmap bit is set exactly while its slot belongs to a page
+// A save returns every prefetched slot to its ring and clears its bit, so
+// after it a bitmap bit is set exactly while its slot belongs to a page, and
+// every other slot below the bump pointer sits in the ring once
 void Bench::audit_bitmap(const std::map<uint64_t, uint64_t>& frame_owner,
                          const std::map<uint64_t, uint64_t>& sector_owner) {
   const Layout& l = model.layout;
-  run(1000);
-  uint64_t line = 0;
+  uint32_t ctrl = apb_read(MTC_CTRL);
+  apb_write(MTC_CTRL, 0);
+  run(2000);
+  uint32_t status = command(MTC_OP_SAVE);
+  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "audit: SAVE ended with an error (CMD_STATUS %#x)", status);
+
+  uint64_t bitmap_line = 0;
+  uint64_t ring_line = 0;
   for (unsigned c = 0; c < 8; c++) {
     uint64_t slots = c == 0 ? l.frame_count : l.class_slot_count[c];
-    uint64_t lines = (slots + 511) / 512;
-    std::vector<uint8_t> bits(lines * 64);
-    if (lines) near.peek(l.bitmap_base + 64 * line, bits.data(), bits.size());
-    line += lines;
+    uint64_t bitmap_lines = (slots + 511) / 512;
+    uint64_t ring_lines = (slots + 15) / 16;
+    std::vector<uint8_t> bits(bitmap_lines * 64);
+    if (bitmap_lines) near.peek(l.bitmap_base + 64 * bitmap_line, bits.data(), bits.size());
+    uint64_t ring_addr = l.ring_base + 128 + 64 * ring_line;
+    bitmap_line += bitmap_lines;
+    ring_line += ring_lines;
+
+    uint32_t words[4];
+    near.peek(l.ring_base + 16 * c, reinterpret_cast<uint8_t*>(words), 16);
+    uint64_t head = words[0], tail = words[1], count = words[2], bump = words[3];
+    TB_CHECK(bump <= slots && count <= bump && (slots == 0 || (head < slots && tail == (head + count) % slots)),
+             "audit: class %u saved head %llu tail %llu count %llu bump %llu for %llu slots", c,
+             (unsigned long long)head, (unsigned long long)tail, (unsigned long long)count,
+             (unsigned long long)bump, (unsigned long long)slots);
+
+    std::vector<uint8_t> in_ring(slots, 0);
+    for (uint64_t n = 0; n < count; n++) {
+      uint32_t index = 0;
+      near.peek(ring_addr + 4 * ((head + n) % slots), reinterpret_cast<uint8_t*>(&index), 4);
+      TB_CHECK(index < bump, "audit: class %u ring entry %llu holds slot %u, bump is %llu", c,
+               (unsigned long long)n, index, (unsigned long long)bump);
+      if (index >= slots) continue;
+      TB_CHECK(!in_ring[index], "audit: class %u slot %u is in the ring twice", c, index);
+      in_ring[index] = 1;
+    }
+
     for (uint64_t i = 0; i < slots; i++) {
       bool set = (bits[i / 8] >> (i % 8)) & 1;
       bool owned = c == 0 ? frame_owner.count(i) != 0 : sector_owner.count(l.class_sector_base[c] + c * i) != 0;
       TB_CHECK(set == owned, "audit: bitmap bit of class %u slot %llu is %d, but the slot belongs to %s", c,
                (unsigned long long)i, set, owned ? "a page" : "no page");
+      TB_CHECK(!(owned && in_ring[i]), "audit: class %u slot %llu is in the ring and belongs to a page", c,
+               (unsigned long long)i);
+      if (i < bump)
+        TB_CHECK(owned || in_ring[i], "audit: class %u slot %llu is below bump %llu but neither owned nor free",
+                 c, (unsigned long long)i, (unsigned long long)bump);
+      else
+        TB_CHECK(!owned, "audit: class %u slot %llu at or above bump %llu belongs to a page", c,
+                 (unsigned long long)i, (unsigned long long)bump);
     }
   }
+
+  uint32_t free_frames = apb_read(MTC_FREE_FRAMES);
+  TB_CHECK(free_frames == l.frame_count - frame_owner.size(), "audit: FREE_FRAMES %u with %zu of %llu frames owned",
+           free_frames, frame_owner.size(), (unsigned long long)l.frame_count);
+  apb_write(MTC_CTRL, ctrl);
 }
 
 std::shared_ptr<PageBytes> random_page(Rng& rng) {
