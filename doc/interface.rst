@@ -433,8 +433,9 @@ Far port
 ~~~~~~~~
 
 Every far burst is INCR with size 5 (32 bytes) and never crosses 4 KiB. A job
-uses its job number (0 to 3) as its far ID, so a job's beats come back in
-order. ``far_rready_o`` is always high after reset, because a job issues reads
+uses its job number (0 to 3) in far ID bits 1:0, and bit 2 marks a
+background job (see the migration engine section), so a job's beats come back
+in order. ``far_rready_o`` is always high after reset, because a job issues reads
 only once it holds a stream buffer.
 
 Errors
@@ -547,3 +548,5 @@ Requests that meet
 .. include:: registers.rst
 
 .. include:: allocator.rst
+
+.. include:: migration.rst

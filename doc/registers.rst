@@ -196,12 +196,13 @@ Register map
      - ``BW_BYTES``
      - RW
      - 0x0000_1000
-     - background migration bytes granted per 1,024 cycles
+     - background bytes added to the bandwidth cap's bucket every 1,024
+       cycles (see the migration engine section)
    * - 0x10C
      - ``BW_BURST``
      - RW
      - 0x0000_4000
-     - token bucket depth in bytes
+     - depth of the bandwidth cap's bucket in bytes
    * - 0x110
      - ``WRITE_WAIT_TIMEOUT``
      - RW

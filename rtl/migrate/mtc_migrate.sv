@@ -264,9 +264,13 @@ module mtc_migrate
   // ---------------------------------------------------------------------------
   // Shared datapath
   // ---------------------------------------------------------------------------
-  logic                                      bucket_ok;
-  logic      [          2:0]                 charge;
-  logic      [          2:0][   ChargeW-1:0] charge_bytes;
+  logic      [Admitters-1:0]                 bucket_ok;
+  logic      [Admitters-1:0]                 admit;
+  logic      [Admitters-1:0][      JobW-1:0] admit_job;
+  logic      [Admitters-1:0][   ChargeW-1:0] admit_bytes;
+  logic      [  Issuers-1:0]                 issue;
+  logic      [  Issuers-1:0][      JobW-1:0] issue_job;
+  logic      [  Issuers-1:0][   ChargeW-1:0] issue_bytes;
   logic      [     Jobs-1:0]                 stream_holds;
   logic      [     Jobs-1:0][StreamBufW-1:0] stream_buffer;
   logic      [     Jobs-1:0]                 far_read_start;
@@ -303,22 +307,29 @@ module mtc_migrate
   logic      [     Jobs-1:0]                 far_busy;
 
   mtc_migrate_bucket u_bucket (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .rate_bytes_i  (cfg_i.bw_bytes),
-      .burst_bytes_i (cfg_i.bw_burst),
-      .charge_i      (charge),
-      .charge_bytes_i(charge_bytes),
-      .ok_o          (bucket_ok)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (cfg_i.enable),
+      .rate_bytes_i (cfg_i.bw_bytes),
+      .burst_bytes_i(cfg_i.bw_burst),
+      .ctl_i        (ctl),
+      .admit_i      (admit),
+      .admit_job_i  (admit_job),
+      .admit_bytes_i(admit_bytes),
+      .ok_o         (bucket_ok),
+      .issue_i      (issue),
+      .issue_job_i  (issue_job),
+      .issue_bytes_i(issue_bytes)
   );
 
   mtc_migrate_stream u_stream (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ctl_i           (ctl),
-      .bucket_ok_i     (bucket_ok),
-      .charge_o        (charge[0]),
-      .charge_bytes_o  (charge_bytes[0]),
+      .bucket_ok_i     (bucket_ok[AdmitStream]),
+      .admit_o         (admit[AdmitStream]),
+      .admit_job_o     (admit_job[AdmitStream]),
+      .admit_bytes_o   (admit_bytes[AdmitStream]),
       .holds_o         (stream_holds),
       .buffer_o        (stream_buffer),
       .far_read_start_o(far_read_start),
@@ -367,9 +378,10 @@ module mtc_migrate
       .rst_ni        (rst_ni),
       .ctl_i         (ctl),
       .near_error_i  (near_error),
-      .bucket_ok_i   (bucket_ok),
-      .charge_o      (charge[1]),
-      .charge_bytes_o(charge_bytes[1]),
+      .bucket_ok_i   (bucket_ok[AdmitCompress]),
+      .admit_o       (admit[AdmitCompress]),
+      .admit_job_o   (admit_job[AdmitCompress]),
+      .admit_bytes_o (admit_bytes[AdmitCompress]),
       .holds_o       (compress_holds),
       .done_o        (compress_done),
       .code_o        (compress_code),
@@ -404,6 +416,12 @@ module mtc_migrate
       .write_busy_o      (near_write_busy),
       .error_o           (near_error),
       .busy_o            (near_busy),
+      .read_issue_o      (issue[IssueNearRead]),
+      .read_issue_job_o  (issue_job[IssueNearRead]),
+      .read_issue_bytes_o(issue_bytes[IssueNearRead]),
+      .write_issue_o     (issue[IssueNearWrite]),
+      .write_issue_job_o (issue_job[IssueNearWrite]),
+      .write_issue_bytes_o(issue_bytes[IssueNearWrite]),
       .near_req_o        (near_req_o),
       .near_rsp_i        (near_rsp_i)
   );
@@ -415,8 +433,12 @@ module mtc_migrate
       .holds_buffer_i   (stream_holds),
       .buffer_i         (stream_buffer),
       .read_start_i     (far_read_start),
-      .charge_o         (charge[2]),
-      .charge_bytes_o   (charge_bytes[2]),
+      .read_issue_o       (issue[IssueFarRead]),
+      .read_issue_job_o   (issue_job[IssueFarRead]),
+      .read_issue_bytes_o (issue_bytes[IssueFarRead]),
+      .write_issue_o      (issue[IssueFarWrite]),
+      .write_issue_job_o  (issue_job[IssueFarWrite]),
+      .write_issue_bytes_o(issue_bytes[IssueFarWrite]),
       .beat_o           (decomp_beat_o),
       .comp_beat_i      (comp_beat_i),
       .comp_beat_ready_o(comp_beat_ready_o),

@@ -11,8 +11,9 @@ module mtc_migrate_demote
     input  job_ctl_t [   Jobs-1:0] ctl_i,
     input  logic     [   Jobs-1:0] near_error_i,
     input  logic                   bucket_ok_i,
-    output logic                   charge_o,
-    output logic     [ChargeW-1:0] charge_bytes_o,
+    output logic                   admit_o,
+    output logic     [   JobW-1:0] admit_job_o,
+    output logic     [ChargeW-1:0] admit_bytes_o,
 
     output logic      [Jobs-1:0] holds_o,
     output logic      [Jobs-1:0] done_o,
@@ -41,7 +42,6 @@ module mtc_migrate_demote
   logic                 release_q;
   logic      [Jobs-1:0] done_q;
   err_code_e            code_q;
-  logic                 charge_q;
 
   logic      [Jobs-1:0] request;
   logic                 found;
@@ -81,14 +81,12 @@ module mtc_migrate_demote
       release_q     <= 1'b0;
       done_q        <= '0;
       code_q        <= ErrNone;
-      charge_q      <= 1'b0;
     end else begin
       read_go_q   <= 1'b0;
       read_stop_q <= 1'b0;
       flush_q     <= 1'b0;
       release_q   <= 1'b0;
       done_q      <= '0;
-      charge_q    <= 1'b0;
       settle_q    <= 1'b0;
 
       if (grant) begin
@@ -98,7 +96,6 @@ module mtc_migrate_demote
         flushed_q     <= 1'b0;
         pointer_q     <= pick + 1'b1;
         read_go_q     <= 1'b1;
-        charge_q      <= 1'b1;
       end else if (owner_valid_q) begin
         if (!ctl_i[owner_q].compress_req) begin
           owner_valid_q <= 1'b0;
@@ -139,8 +136,11 @@ module mtc_migrate_demote
   assign read_frame_o   = ctl_i[owner_q].frame;
   assign comp_flush_o   = flush_q;
   assign comp_release_o = release_q;
-  assign charge_o       = charge_q;
-  assign charge_bytes_o = ChargeW'(PageBytes);
+
+  // The frame reads and the largest stream are reserved at the grant
+  assign admit_o        = grant;
+  assign admit_job_o    = pick;
+  assign admit_bytes_o  = ChargeW'(AdmitBytes);
 
   logic unused;
   assign unused = ^{comp_result_i};

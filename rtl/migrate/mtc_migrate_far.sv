@@ -14,8 +14,14 @@ module mtc_migrate_far
     input  logic     [   Jobs-1:0]                 holds_buffer_i,
     input  logic     [   Jobs-1:0][StreamBufW-1:0] buffer_i,
     input  logic     [   Jobs-1:0]                 read_start_i,
-    output logic                                   charge_o,
-    output logic     [ChargeW-1:0]                 charge_bytes_o,
+
+    // bursts for the bandwidth cap
+    output logic                                   read_issue_o,
+    output logic     [   JobW-1:0]                 read_issue_job_o,
+    output logic     [ChargeW-1:0]                 read_issue_bytes_o,
+    output logic                                   write_issue_o,
+    output logic     [   JobW-1:0]                 write_issue_job_o,
+    output logic     [ChargeW-1:0]                 write_issue_bytes_o,
 
     output stream_beat_t beat_o,
 
@@ -36,7 +42,6 @@ module mtc_migrate_far
 
   typedef enum logic [2:0] {
     WrIdle,
-    WrCharge,
     WrIssue,
     WrWaitB,
     WrRelease
@@ -66,10 +71,12 @@ module mtc_migrate_far
     return plan;
   endfunction
 
-  function automatic far_ax_t burst(input logic [JobW-1:0] job, input logic [FarAddrW-1:0] addr,
+  // ID bit 2 marks the traffic of a background job
+  function automatic far_ax_t burst(input logic [JobW-1:0] job, input logic background,
+                                    input logic [FarAddrW-1:0] addr,
                                     input logic [BurstBeatW-1:0] beats);
     far_ax_t value;
-    value.id    = FarIdW'(job);
+    value.id    = FarIdW'({background, job});
     value.addr  = addr;
     value.len   = beats - 1'b1;
     value.size  = SizeFarBeat;
@@ -174,6 +181,7 @@ module mtc_migrate_far
         ar_valid_q <= 1'b1;
         ar_q <= burst(
             ar_job,
+            ctl_i[ar_job].background,
             (read_bursts_q[ar_job] == 2'd2) ?
                                 read_plan_q[ar_job].first_addr : read_plan_q[ar_job].second_addr,
             ar_beats
@@ -216,8 +224,6 @@ module mtc_migrate_far
   logic                                              w_empty;
   far_w_t                                            w_in;
   far_w_t                                            w_out;
-  logic                                              charge_q;
-  logic         [   ChargeW-1:0]                     charge_bytes_q;
 
   logic                                              writer_found;
   logic         [      JobW-1:0]                     writer;
@@ -294,11 +300,8 @@ module mtc_migrate_far
       write_done_q   <= '0;
       aw_valid_q     <= 1'b0;
       aw_q           <= '0;
-      charge_q       <= 1'b0;
-      charge_bytes_q <= '0;
     end else begin
       write_done_q <= '0;
-      charge_q     <= 1'b0;
       if (aw_valid_q && far_rsp_i.aw_ready) aw_valid_q <= 1'b0;
 
       unique case (write_state_q)
@@ -312,20 +315,6 @@ module mtc_migrate_far
             w_in_burst_q <= '0;
             w_second_q <= 1'b0;
             write_error_q[writer] <= 1'b0;
-            write_state_q <= WrCharge;
-          end
-        end
-
-        WrCharge: begin
-          if (expired) begin
-            write_state_q <= WrWaitB;
-          end else begin
-            // The job already holds the compressor, so the stream is charged
-            // without waiting and the debt holds back the next grants
-            charge_q <= 1'b1;
-            charge_bytes_q <= ChargeW'({
-              write_plan_q.first_beats + write_plan_q.second_beats, 5'd0
-            });
             write_state_q <= WrIssue;
           end
         end
@@ -335,6 +324,7 @@ module mtc_migrate_far
             aw_valid_q <= 1'b1;
             aw_q <= burst(
                 writer_q,
+                ctl_i[writer_q].background,
                 (aw_issued_q == '0) ? write_plan_q.first_addr : write_plan_q.second_addr,
                 (aw_issued_q == '0) ? write_plan_q.first_beats : write_plan_q.second_beats
             );
@@ -393,10 +383,17 @@ module mtc_migrate_far
     end
   end
 
-  always_comb begin
-    charge_o       = charge_q;
-    charge_bytes_o = charge_bytes_q;
-  end
+  // Bandwidth cap
+  logic [BurstBeatW-1:0] aw_beats;
+
+  assign aw_beats            = (aw_issued_q == '0) ? write_plan_q.first_beats :
+                                                     write_plan_q.second_beats;
+  assign read_issue_o        = ar_load;
+  assign read_issue_job_o    = ar_job;
+  assign read_issue_bytes_o  = ChargeW'({ar_beats, 5'd0});
+  assign write_issue_o       = aw_load;
+  assign write_issue_job_o   = writer_q;
+  assign write_issue_bytes_o = ChargeW'({aw_beats, 5'd0});
 
   // Far port
   always_comb begin

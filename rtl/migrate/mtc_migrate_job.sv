@@ -93,6 +93,7 @@ module mtc_migrate_job
   logic expired_q, expired_d;
   logic drain_sent_q, drain_sent_d;
   logic preempted_q, preempted_d;
+  logic admitted_q, admitted_d;
   mig_events_t               events;
 
   logic                      background;
@@ -268,6 +269,12 @@ module mtc_migrate_job
             end
             state_d = StWriteDrain;
           end
+        end else if (background && !admitted_d && !cfg_i.enable) begin
+          // A background promotion that the bandwidth cap has not admitted
+          // gives up once the block is disabled, so a planned reset never
+          // waits on a rate of zero. No admission is granted while disabled.
+          preempted_d = 1'b1;
+          state_d     = StWriteDrain;
         end
       end
 
@@ -340,7 +347,9 @@ module mtc_migrate_job
       end
 
       StCompress: begin
-        if (stat_i.compress_done) begin
+        if (!admitted_d && !cfg_i.enable) begin
+          state_d = StUnlock;
+        end else if (stat_i.compress_done) begin
           if (stat_i.compress_code != ErrNone) begin
             err_main_d = report(stat_i.compress_code, page_q, kind_q, SectorW'(frame_q), 1'b0);
             state_d    = StReport;
@@ -460,6 +469,10 @@ module mtc_migrate_job
     endcase
   end
 
+  // A background job is admitted by the bandwidth cap when it first holds a
+  // stream buffer or the compressor
+  assign admitted_d = !start && (admitted_q || stat_i.holds);
+
   // Watchdog
   always_comb begin
     timer_run_d = timer_run_q;
@@ -513,6 +526,7 @@ module mtc_migrate_job
       expired_q     <= 1'b0;
       drain_sent_q  <= 1'b0;
       preempted_q   <= 1'b0;
+      admitted_q    <= 1'b0;
     end else begin
       state_q       <= state_d;
       kind_q        <= kind_d;
@@ -541,6 +555,7 @@ module mtc_migrate_job
       expired_q     <= expired_d;
       drain_sent_q  <= drain_sent_d;
       preempted_q   <= preempted_d;
+      admitted_q    <= admitted_d;
     end
   end
 

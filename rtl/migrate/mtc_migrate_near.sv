@@ -34,6 +34,14 @@ module mtc_migrate_near
     output logic [Jobs-1:0] error_o,
     output logic [Jobs-1:0] busy_o,
 
+    // bursts for the bandwidth cap
+    output logic                read_issue_o,
+    output logic [   JobW-1:0] read_issue_job_o,
+    output logic [ChargeW-1:0] read_issue_bytes_o,
+    output logic                write_issue_o,
+    output logic [   JobW-1:0] write_issue_job_o,
+    output logic [ChargeW-1:0] write_issue_bytes_o,
+
     output near_req_t near_req_o,
     input  near_rsp_t near_rsp_i
 );
@@ -48,8 +56,10 @@ module mtc_migrate_near
     else ready_q <= 1'b1;
   end
 
-  function automatic logic [NearTagW-1:0] tag(input logic [1:0] kind, input logic [JobW-1:0] job);
-    return {kind, (NearTagW - 2 - JobW)'(0), job};
+  // Tag bit 2 marks the traffic of a background job
+  function automatic logic [NearTagW-1:0] tag(input logic [1:0] kind, input logic background,
+                                              input logic [JobW-1:0] job);
+    return {kind, (NearTagW - 3 - JobW)'(0), background, job};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -73,7 +83,7 @@ module mtc_migrate_near
       aw_background_q <= 1'b0;
     end else if (write_accept) begin
       aw_valid_q      <= 1'b1;
-      aw_q.id         <= NearIdW'(tag(NearKindWrite, write_job_i));
+      aw_q.id         <= NearIdW'(tag(NearKindWrite, write_background_i, write_job_i));
       aw_q.addr       <= frame_line_addr(frame_base_i, write_frame_i, write_line_i);
       aw_q.len        <= '0;
       aw_q.size       <= SizeLine;
@@ -187,7 +197,7 @@ module mtc_migrate_near
 
       if (ar_load) begin
         ar_valid_q <= 1'b1;
-        ar_q.id <= NearIdW'(tag(NearKindRead, read_job_q));
+        ar_q.id <= NearIdW'(tag(NearKindRead, 1'b1, read_job_q));
         ar_q.addr <= frame_line_addr(frame_base_i, read_frame_q, lines_requested_q[LineW-1:0]);
         ar_q.len <= 8'(ReadChunkLines - 1);
         ar_q.size <= SizeLine;
@@ -250,6 +260,13 @@ module mtc_migrate_near
   end
 
   assign error_o = error_q;
+
+  assign read_issue_o        = ar_load;
+  assign read_issue_job_o    = read_job_q;
+  assign read_issue_bytes_o  = ChargeW'(ReadChunkLines * LineBytes);
+  assign write_issue_o       = write_accept;
+  assign write_issue_job_o   = write_job_i;
+  assign write_issue_bytes_o = ChargeW'(LineBytes);
 
   // Near port
   always_comb begin

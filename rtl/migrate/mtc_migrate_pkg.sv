@@ -22,9 +22,18 @@ package mtc_migrate_pkg;
   localparam int unsigned FreeQueueDepth = 16;
   localparam int unsigned FreeReserve = 2 * Jobs;
 
-  // Signed byte count of the token bucket
-  localparam int unsigned BucketW = 34;
+  // Token bucket: admissions at the stream buffer and the compressor,
+  // bursts issued on the near read, near write, far read and far write paths
   localparam int unsigned ChargeW = 14;
+  localparam int unsigned Admitters = 2;
+  localparam int unsigned Issuers = 4;
+  localparam int unsigned AdmitBytes = PageBytes + StreamMaxBytes;
+  localparam int unsigned AdmitStream = 0;
+  localparam int unsigned AdmitCompress = 1;
+  localparam int unsigned IssueNearRead = 0;
+  localparam int unsigned IssueNearWrite = 1;
+  localparam int unsigned IssueFarRead = 2;
+  localparam int unsigned IssueFarWrite = 3;
 
   // Cycles a job may take to wind down once its watchdog has fired
   localparam int unsigned WindDownCycles = 4096;

@@ -12,8 +12,9 @@ module mtc_migrate_stream
 
     input  job_ctl_t [   Jobs-1:0] ctl_i,
     input  logic                   bucket_ok_i,
-    output logic                   charge_o,
-    output logic     [ChargeW-1:0] charge_bytes_o,
+    output logic                   admit_o,
+    output logic     [   JobW-1:0] admit_job_o,
+    output logic     [ChargeW-1:0] admit_bytes_o,
 
     // per job
     output logic      [Jobs-1:0]                 holds_o,
@@ -66,8 +67,6 @@ module mtc_migrate_stream
   logic                                              abort_q;
   fwd_line_t                                         fwd_q;
   logic                                              ready_q;
-  logic                                              charge_q;
-  logic          [      ChargeW-1:0]                 charge_bytes_q;
   logic                                              preempt_event_q;
 
   function automatic logic [JobW:0] round_robin(input logic [Jobs-1:0] request,
@@ -116,6 +115,14 @@ module mtc_migrate_stream
   assign background_pick = round_robin(background_request, background_pointer_q);
   assign grant = buffer_free && (demand_pick[JobW] || (background_pick[JobW] && bucket_ok_i));
   assign grant_job = demand_pick[JobW] ? demand_pick[JobW-1:0] : background_pick[JobW-1:0];
+
+  // A background promotion reserves its far beats and its frame writes
+  logic [StreamLenW-1:0] grant_beats;
+
+  assign grant_beats   = (ctl_i[grant_job].far_length + StreamLenW'(FarBeatBytes - 1)) >> 5;
+  assign admit_o       = grant && !demand_pick[JobW];
+  assign admit_job_o   = grant_job;
+  assign admit_bytes_o = (ChargeW'(grant_beats) << 5) + ChargeW'(PageBytes);
 
   // Start and decode order. A job joins the start queue in the cycle of its
   // setup pulse, so its start reaches the decoder at least a cycle after the
@@ -284,12 +291,9 @@ module mtc_migrate_stream
       setup_q              <= '0;
       setup_job_q          <= '0;
       abort_q              <= 1'b0;
-      charge_q             <= 1'b0;
-      charge_bytes_q       <= '0;
       preempt_event_q      <= 1'b0;
     end else begin
       setup_q         <= '0;
-      charge_q        <= 1'b0;
       preempt_event_q <= preempt;
       abort_q         <= abort_now;
 
@@ -310,8 +314,6 @@ module mtc_migrate_stream
           demand_pointer_q <= grant_job + 1'b1;
         end else begin
           background_pointer_q <= grant_job + 1'b1;
-          charge_q             <= 1'b1;
-          charge_bytes_q       <= ChargeW'(ctl_i[grant_job].far_length) + ChargeW'(PageBytes);
         end
       end
 
@@ -374,8 +376,6 @@ module mtc_migrate_stream
 
   assign setup_o         = setup_q;
   assign abort_o         = abort_q;
-  assign charge_o        = charge_q;
-  assign charge_bytes_o  = charge_bytes_q;
   assign preempt_event_o = preempt_event_q;
 
   // The far port plans its reads in the grant cycle, a cycle ahead of setup

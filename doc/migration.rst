@@ -1,0 +1,173 @@
+Migration engine
+================
+
+The migration engine runs every job of the page protocol in four job slots,
+one per lock-table entry. Demand jobs (demand promotions, serve jobs and zero
+fills) are started by host requests. Background jobs (demotions and background
+promotions) are started by the CLOCK sweep, at most three at a time. This
+section gives what the engine does that can be seen at the ports and in the
+counters, and the bandwidth cap on background jobs.
+
+Traffic at the ports
+--------------------
+
+The engine's near traffic carries 3 in ID bits 7:6 like every migration
+request, and its tag in bits 5:0 tells the bursts apart. Its far traffic is
+the only traffic of the far port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Port
+     - ID bits
+     - Meaning
+   * - near
+     - 5:4
+     - 0 for a frame write, 1 for a frame read
+   * - near
+     - 3
+     - zero
+   * - near
+     - 2
+     - set for a burst of a background job
+   * - near
+     - 1:0
+     - job slot
+   * - far
+     - 3
+     - zero
+   * - far
+     - 2
+     - set for a burst of a background job
+   * - far
+     - 1:0
+     - job slot
+
+A job keeps one ID for all its bursts on a port, so its responses come back
+in order. Frame reads belong to demotions only, and far writes too, so both
+always have bit 2 set. Frame writes and far reads have it set for a
+background promotion and clear for a demand promotion or a zero fill.
+
+Bandwidth cap
+-------------
+
+Background bytes are the bytes of the bursts with ID bit 2 set, 64 per near
+beat and 32 per far beat, counted in the cycle the burst's ``ARVALID`` or
+``AWVALID`` is first asserted. In any 1,024 consecutive cycles the background
+bytes of the near and far ports together are at most ``BW_BYTES`` plus
+``BW_BURST``. Metadata traffic is never counted, including the fills that
+the sweep's peeks cause.
+
+The cap is a token bucket of bytes. It starts empty at reset and gains
+``BW_BYTES`` every 1,024 cycles, up to ``BW_BURST``. Every background burst
+takes its bytes from the bucket when it is issued. We never want a job to
+stall halfway for tokens, because it would hold the compressor or a stream
+buffer, so a job reserves its bytes when it is admitted and may then run at
+full speed. A demotion is admitted when it takes the compressor and reserves
+7,680 bytes (its 4,096-byte frame read and the largest stream). A background
+promotion is admitted when it takes a stream buffer and reserves its stream
+length rounded up to 32 bytes plus its 4,096-byte frame write. A job is
+admitted only while the bucket, less every reservation still open, holds
+7,680 bytes. What a job does not use is given back when it ends.
+
+Demand jobs never wait for the bucket and never take bytes from it. Note the
+consequences for software:
+
+* A demotion still counts as background while free frames are short, although
+  the near-port arbiter then treats its reads like host traffic.
+* With ``BW_BURST`` below 7,680 no background job is admitted.
+* With ``BW_BYTES`` = 0 from reset no background job is admitted. Setting it to
+  0 later stops new background jobs once at most ``BW_BURST`` more bytes have
+  been issued.
+* A lowered ``BW_BURST`` takes effect once the bucket has drained below it.
+* A background job waiting for admission keeps its lock-table entry, and a
+  background promotion also keeps its frame. There are at most three, so one
+  job slot always stays free for demand jobs.
+* Nothing is admitted while ``ENABLE`` is clear, and a background job still
+  waiting then ends without a commit (a promotion frees its frame). A planned
+  reset therefore never waits on a rate of zero.
+
+For example, ``BW_BYTES`` = 8,192 and ``BW_BURST`` = 16,384 allow at most
+24,576 background bytes in any 1,024 cycles, and about one demotion of a
+compressible page per 1,024 cycles in the long run.
+
+Demotion outcomes
+-----------------
+
+A demotion ends in exactly one of the outcomes below, each counted once in
+the counter named. Only a failure of the block's own traffic is logged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 40
+
+   * - Case
+     - Counter
+     - Page afterwards
+   * - stream written and committed
+     - ``DEMOTION``
+     - FAR, the frame freed
+   * - all-zero page
+     - ``ZERO_PAGE``
+     - ZERO, the frame freed
+   * - stream longer than 3,584 bytes
+     - ``INCOMPRESSIBLE``
+     - NEAR with ``incompressible`` set
+   * - host write before the commit, or the wait for the page's writes passed
+       ``JOB_TIMEOUT``
+     - ``ABORT``
+     - NEAR, and a slot already written is freed
+   * - the class of the stream has no free slot
+     - ``EMPTY_RING``
+     - NEAR
+   * - ``ENABLE`` cleared before the bandwidth cap admitted it
+     - none
+     - NEAR
+   * - near or far SLVERR, or ``JOB_TIMEOUT`` while compressing or writing
+     - error counter and log
+     - NEAR, and the new slot is freed or retired
+
+A class has no free slot only when its prefetch, its ring and the slots above
+its bump pointer are all empty and no freed slot is on its way back (see the
+allocator section). During a demotion storm that uses up a class, every
+further demotion of that class ends at ``EMPTY_RING`` with its page left NEAR
+and its frame still in use, and the compressor is released at once. Nothing
+waits for a slot, so no job hangs on an empty class. The sweep finds the page
+again on a later turn, and demotions of the class resume as soon as a
+promotion or a release frees one of its slots.
+
+The commit of a demotion is one conditional metadata operation. A host write
+that reaches the page before it sets the abort flag, and the commit then
+answers aborted. A write looked up after the commit finds the page FAR and
+locked, waits for the unlock and promotes the page again. Either way the
+write's data is kept.
+
+Other counters
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Counter
+     - Counts
+   * - ``PROMOTION``
+     - demand and background promotions committed NEAR (zero fills are not
+       promotions)
+   * - ``SERVE``
+     - serve jobs that returned their lines and set ``referenced``
+   * - ``PREEMPT``
+     - background promotions that lost their stream buffer to a demand job
+       and were abandoned with the page still FAR
+
+Races with the sweep
+--------------------
+
+A background promotion is started by a lock operation that names the state
+the sweep saw. When a demand request has locked or changed the page in the
+meantime the lock fails and the sweep moves on. When the sweep's lock comes
+first, the demand request waits for the unlock and replays. A background
+promotion that finds free frames at or below ``HIGH_WATERMARK`` when it
+starts unlocks without taking a frame, so it never competes with a write
+waiting for one.
