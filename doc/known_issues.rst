@@ -59,9 +59,13 @@ Open weaknesses
    * - Item
      - Reason
    * - Mutants not killed
-     - Five rows of the mutant table (1, 10, 22, 27, 28) survive their tests.
-       Each is a gap in a bench, described in ``dv/mutants_open.txt``. Two
-       more are waived as equivalent in use and one is proved equivalent.
+     - Two rows of the mutant table (1, 10) survive their tests. Each is a
+       gap in a bench, described in ``dv/mutants_open.txt``. Two more are
+       waived as equivalent in use and one is proved equivalent.
+   * - Allocator and migration timing
+     - The allocator's answer sector, free-frame count and refill head, and
+       the bandwidth cap's sums, were restructured for 2,500 ps by reading
+       the logic. No timing run of these units has confirmed them.
    * - Top-level fuzzing
      - Corruption at the top level is directed: 64 malformed stored streams
        (``top_far_malformed``), far-tier bit flips and SLVERR in flight

@@ -11,9 +11,9 @@ counters, and the bandwidth cap on background jobs.
 Traffic at the ports
 --------------------
 
-The engine's near traffic carries 3 in ID bits 7:6 like every migration
-request, and its tag in bits 5:0 tells the bursts apart. Its far traffic is
-the only traffic of the far port.
+The engine's near bursts carry 3 in ID bits 7:6, as given for the near port,
+and the engine's own tag in bits 5:0. The far port carries the engine's
+traffic only.
 
 .. list-table::
    :header-rows: 1

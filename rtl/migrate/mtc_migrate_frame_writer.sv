@@ -1,5 +1,6 @@
 // Frame writer: decoded lines of the current decode and the 64 zero lines of
 // a zero fill share the near write path, taking turns when both are ready.
+// Decoded lines have the first turn after reset.
 module mtc_migrate_frame_writer
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;

@@ -128,12 +128,29 @@ module tb_migrate;
   int peeks_past_miss = 0;
   int peeks_after_fill = 0;
 
+  // A page missed by the hand is peeked again soon after its fill, well
+  // before the hand comes back to it, as long as the sweep keeps running. A
+  // page that misses again on that second peek waits for the hand.
+  localparam int RevisitLimit = 64;
+
+  int   filled_at[int];
+  logic first_miss[int];
+  int   revisit_worst = 0;
+
   always @(posedge clk) begin
     meta_wake <= '0;
+    if (!cfg.migrate_enable) begin
+      filled_at.delete();
+      first_miss.delete();
+    end
     if (wake_pages.size() != 0 && wake_due[0] <= cycle) begin
+      int page;
+      page = wake_pages.pop_front();
       meta_wake.fill_valid <= 1'b1;
-      meta_wake.fill_page  <= PageW'(wake_pages.pop_front());
+      meta_wake.fill_page  <= PageW'(page);
       void'(wake_due.pop_front());
+      if (cfg.migrate_enable && first_miss.exists(page)) filled_at[page] = cycle;
+      first_miss.delete(page);
     end
   end
 
@@ -180,6 +197,8 @@ module tb_migrate;
       answer.fields = pages[meta_req.page];
       unique case (meta_req.op)
         MetaSweepPeek: begin
+          logic was_missed;
+          was_missed = missed_pages.exists(int'(meta_req.page));
           peeked[meta_req.page] = pages[meta_req.page];
           if (wake_pages.size() != 0 && !(int'(meta_req.page) inside {wake_pages})) begin
             peeks_past_miss++;
@@ -188,12 +207,21 @@ module tb_migrate;
             missed_pages.delete(int'(meta_req.page));
             if (!(int'(meta_req.page) inside {wake_pages})) peeks_after_fill++;
           end
+          if (filled_at.exists(int'(meta_req.page))) begin
+            int delay;
+            delay = cycle - filled_at[int'(meta_req.page)];
+            if (delay > revisit_worst) revisit_worst = delay;
+            check($sformatf("missed page %0d peeked again %0d cycles after its fill", meta_req.page,
+                            delay), delay <= RevisitLimit);
+            filled_at.delete(int'(meta_req.page));
+          end
           // some peeks miss, and the fill wakes the sweep a little later
           if ($urandom_range(99) < 30) begin
             answer.status = MetaStatRetry;
             answer.reason = RetryMiss;
             wake_pages.push_back(int'(meta_req.page));
             missed_pages[int'(meta_req.page)] = 1'b1;
+            if (!was_missed) first_miss[int'(meta_req.page)] = 1'b1;
             wake_due.push_back(cycle + 20 + $urandom_range(20));
           end else if (pages[meta_req.page].state == PageNear) begin
             pages[meta_req.page].referenced = 1'b0;
@@ -334,6 +362,7 @@ module tb_migrate;
   int         frees_of_class          [NumClasses];
   logic       slots_empty = 1'b0;
   int         alloc_delay = 0;
+  logic       alloc_hold = 1'b0;
   int         alloc_answer_cycle = -1;
 
   assign free_frames = FrameCountW'(frame_pool.size());
@@ -365,7 +394,7 @@ module tb_migrate;
       alloc_queue.push_back(answer);
       alloc_due.push_back(cycle + 1 + $urandom_range(2) + alloc_delay);
     end
-    if (alloc_queue.size() != 0 && alloc_due[0] <= cycle) begin
+    if (alloc_queue.size() != 0 && alloc_due[0] <= cycle && !alloc_hold) begin
       alloc_answer_cycle = cycle;
       alloc_rsp <= alloc_queue.pop_front();
       void'(alloc_due.pop_front());
@@ -560,6 +589,98 @@ module tb_migrate;
       end
     end
     far_rsp.w_ready <= (far_aw_queue.size() != 0) && ($urandom_range(99) < 70);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Background traffic at the ports. A burst counts in the cycle its valid is
+  // first asserted, and ID bit 2 must mark exactly the jobs the lock model
+  // started as background jobs.
+  // ---------------------------------------------------------------------------
+  localparam int CapWindow = 1024;
+
+  logic       near_ar_seen, near_aw_seen, far_ar_seen, far_aw_seen;
+  int         cap_bytes    [CapWindow];
+  int         cap_sum = 0;
+  int         cap_worst = 0;
+  longint     cap_total = 0;
+  logic       cap_watch = 1'b0;
+
+  task automatic cap_restart();
+    foreach (cap_bytes[index]) cap_bytes[index] = 0;
+    cap_sum   = 0;
+    cap_worst = 0;
+    cap_total = 0;
+  endtask
+
+  always @(posedge clk) begin
+    int bytes;
+    bytes = 0;
+    if (!rst_n) begin
+      near_ar_seen <= 1'b0;
+      near_aw_seen <= 1'b0;
+      far_ar_seen  <= 1'b0;
+      far_aw_seen  <= 1'b0;
+    end else begin
+      if (near_req.ar_valid && !near_ar_seen) begin
+        int job;
+        job = int'(near_req.ar.id[1:0]);
+        check("near frame read tagged background",
+              near_req.ar.id[5:4] == 2'd1 && near_req.ar.id[3:2] == 2'b01 && lock_background[job]);
+        bytes += 64 * (int'(near_req.ar.len) + 1);
+      end
+      if (near_req.aw_valid && !near_aw_seen) begin
+        int job;
+        job = int'(near_req.aw.id[1:0]);
+        check($sformatf("near frame write of job %0d tagged by its kind", job),
+              near_req.aw.id[5:4] == 2'd0 && !near_req.aw.id[3]
+              && near_req.aw.id[2] == lock_background[job]);
+        if (near_req.aw.id[2]) bytes += 64 * (int'(near_req.aw.len) + 1);
+      end
+      if (far_req.ar_valid && !far_ar_seen) begin
+        int job;
+        job = int'(far_req.ar.id[1:0]);
+        check($sformatf("far read of job %0d tagged by its kind", job),
+              !far_req.ar.id[3] && far_req.ar.id[2] == lock_background[job]);
+        if (far_req.ar.id[2]) bytes += 32 * (int'(far_req.ar.len) + 1);
+      end
+      if (far_req.aw_valid && !far_aw_seen) begin
+        int job;
+        job = int'(far_req.aw.id[1:0]);
+        check($sformatf("far write of job %0d tagged background", job),
+              far_req.aw.id[3:2] == 2'b01 && lock_background[job]);
+        bytes += 32 * (int'(far_req.aw.len) + 1);
+      end
+      near_ar_seen <= near_req.ar_valid && !near_rsp.ar_ready;
+      near_aw_seen <= near_req.aw_valid && !near_rsp.aw_ready;
+      far_ar_seen  <= far_req.ar_valid && !far_rsp.ar_ready;
+      far_aw_seen  <= far_req.aw_valid && !far_rsp.aw_ready;
+    end
+    cap_sum = cap_sum - cap_bytes[cycle % CapWindow] + bytes;
+    cap_bytes[cycle % CapWindow] = bytes;
+    cap_total += bytes;
+    if (cap_watch) begin
+      if (cap_sum > cap_worst) cap_worst = cap_sum;
+      check($sformatf("%0d background bytes in 1,024 cycles, cap %0d", cap_sum,
+                      cfg.bw_bytes + cfg.bw_burst), cap_sum <= int'(cfg.bw_bytes + cfg.bw_burst));
+    end
+  end
+
+  // First frame write after each reset, and whether both writers wanted it
+  logic first_write_done;
+  int   first_write_contended = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_write_done <= 1'b0;
+    end else if (!first_write_done && u_dut.u_frame_writer.write_valid_o
+                 && u_dut.u_frame_writer.write_ready_i) begin
+      first_write_done <= 1'b1;
+      if (u_dut.u_frame_writer.line_valid_i && u_dut.u_frame_writer.zero_valid) begin
+        first_write_contended++;
+        check("after a reset a decoded line goes ahead of a zero line",
+              !u_dut.u_frame_writer.pick_zero);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -876,6 +997,10 @@ module tb_migrate;
   // ---------------------------------------------------------------------------
   task automatic test_promote_read();
     int frames_before;
+    int frees_before;
+    int promotions_before;
+    frees_before      = frees_of_class[2];
+    promotions_before = event_promotion;
     make_far(1, 32'h1234_5678, 1000 + 8 * 3, 700);
     fwd_seed[5]   = 32'h1234_5678;
     frames_before = frame_pool.size();
@@ -885,9 +1010,9 @@ module tb_migrate;
     check("promote read: NEAR", pages[1].state == PageNear && pages[1].referenced);
     check("promote read: frame written", frame_holds(int'(pages[1].frame), 32'h1234_5678));
     check("promote read: five lines forwarded", fwd_count[5] == 5 && fwd_poison[5] == 0);
-    check("promote read: far slot freed", frees_of_class[2] == 1);
+    check("promote read: far slot freed", frees_of_class[2] == frees_before + 1);
     check("promote read: one frame used", frame_pool.size() == frames_before - 1);
-    check("promote read: event", event_promotion == 1);
+    check("promote read: event", event_promotion == promotions_before + 1);
   endtask
 
   task automatic test_far_crossing();
@@ -1081,6 +1206,7 @@ module tb_migrate;
              peeks_after_fill);
     check("sweep: the hand moves on while fills are out", peeks_past_miss >= 20);
     check("sweep: a missed page is peeked again after its fill", peeks_after_fill > 0);
+    $display("sweep: worst %0d cycles from a fill to the next peek of its page", revisit_worst);
 
     // and back: the sweep promotes a referenced FAR page while frames are plentiful
     pages[20].referenced = 1'b1;
@@ -1330,6 +1456,164 @@ module tb_migrate;
       );
   endtask
 
+  // Decoded lines have the first turn at the frame writer after a reset. A
+  // zero fill and a demand read meet at the first write only when the
+  // decoder's first line comes a cycle late, so the trial is repeated, with a
+  // reset in between, until they have met.
+  task automatic test_writer_first_turn();
+    for (int trial = 0; trial < 40 && first_write_contended == 0; trial++) begin
+      int start;
+      int read_unlocks;
+      int fill_unlocks;
+      read_unlocks = unlocks[28] + 1;
+      fill_unlocks = unlocks[29] + 1;
+      alloc_hold = 1'b1;
+      make_far(28, 32'h1414_0000 + trial, 1000 + 8 * 60, 600);
+      pages[29] = '0;
+      fwd_seed[62] = 32'h1414_0000 + trial;
+      demand(JobPromoteRead, 28, 62, 0, 0);
+      demand(JobZeroFill, 29, 0, 0, 0);
+      start = cycle;
+      while (alloc_queue.size() < 2 && cycle - start < 2000) @(posedge clk);
+      check("both frame requests wait", alloc_queue.size() == 2);
+      settle(150 + $urandom_range(40));
+      alloc_hold = 1'b0;
+      wait_unlocks(28, read_unlocks, 4000);
+      wait_unlocks(29, fill_unlocks, 4000);
+      settle(100);
+      check("first turn: read promoted", pages[28].state == PageNear
+            && frame_holds(int'(pages[28].frame), 32'h1414_0000 + trial));
+      check("first turn: page zero filled", pages[29].state == PageNear
+            && frame_zero(int'(pages[29].frame)));
+      for (int page = 28; page < 30; page++) begin
+        frame_pool.push_back(int'(pages[page].frame));
+        frame_free_map[pages[page].frame] = 1'b1;
+        pages[page] = '0;
+      end
+      rst_n = 1'b0;
+      repeat (5) @(posedge clk);
+      rst_n = 1'b1;
+      repeat (5) @(posedge clk);
+    end
+    $display("first turn: %0d contended first writes", first_write_contended);
+    check("first turn: a first write after reset met both writers", first_write_contended > 0);
+  endtask
+
+  // A NEAR page on a frame from the pool, for a demotion
+  function automatic int free_frame();
+    return frame_pool.size() != 0 ? frame_pool[0] : -1;
+  endfunction
+
+  task automatic demote_page(input int page, input logic [31:0] seed);
+    int frame;
+    frame = free_frame();
+    check("a frame for a demotion", frame >= 0);
+    take_frame(frame);
+    make_near(page, seed, frame, 1'b0);
+    background(JobDemote, page);
+  endtask
+
+  // A rate of zero lets the bucket run dry and then admits no background job,
+  // while demand jobs go on
+  task automatic test_rate_zero();
+    int stuck_page;
+    int base;
+    longint bytes_at_change;
+    cfg.low_watermark  = '0;
+    cfg.high_watermark = '0;
+    cfg.bw_bytes = 0;
+    bytes_at_change = cap_total;
+    stuck_page = -1;
+    for (int round = 0; round < 24 && stuck_page < 0; round++) begin
+      int start;
+      base = unlocks[round % 8];
+      demote_page(round % 8, 32'h0000_1100 + 32'(round) * 32'h31);
+      start = cycle;
+      while (unlocks[round % 8] == base && cycle - start < 4000) @(posedge clk);
+      if (unlocks[round % 8] == base) stuck_page = round % 8;
+    end
+    $display("rate zero: %0d background bytes after the change, depth %0d", cap_total - bytes_at_change,
+             cfg.bw_burst);
+    check("rate zero: background jobs stop", stuck_page >= 0);
+    check("rate zero: at most the bucket depth after the change",
+          cap_total - bytes_at_change <= longint'(cfg.bw_burst));
+
+    // nothing moves for the stuck demotion, a demand read passes
+    bytes_at_change = cap_total;
+    make_far(9, 32'h0909_0001, 1000 + 8 * 90, 900);
+    fwd_seed[60] = 32'h0909_0001;
+    fwd_count[60] = 0;
+    demand(JobPromoteRead, 9, 60, 0, 63);
+    base = unlocks[9];
+    wait_unlocks(9, base + 1, 3000);
+    settle(3000);
+    check("rate zero: demand read done", pages[9].state == PageNear && fwd_count[60] == 64);
+    check("rate zero: no background byte", cap_total == bytes_at_change);
+    check("rate zero: the demotion waits", page_locked(stuck_page) && pages[stuck_page].state == PageNear);
+
+    // a disable ends the waiting demotion without a commit
+    base = commits[stuck_page];
+    cfg.enable = 1'b0;
+    wait_unlocks(stuck_page, unlocks[stuck_page] + 1, 200);
+    check("disable: the waiting demotion ended without a commit",
+          pages[stuck_page].state == PageNear && commits[stuck_page] == base);
+    cfg.enable = 1'b1;
+    settle(20);
+
+    // and a rate lets the next one run
+    background(JobDemote, stuck_page);
+    cfg.bw_bytes = 32'd8192;
+    cfg.bw_burst = 32'd8192;
+    wait_unlocks(stuck_page, unlocks[stuck_page] + 1, 5000);
+    check("rate zero: the demotion ran once the rate was set", pages[stuck_page].state == PageFar);
+  endtask
+
+  // Background jobs under a small rate, with demand reads in between. The
+  // background bytes of every 1,024-cycle window stay within rate plus depth.
+  task automatic test_bandwidth_cap();
+    int start;
+    longint total;
+    cap_restart();
+    cap_watch = 1'b1;
+    start = cycle;
+    for (int round = 0; round < 6; round++) begin
+      int pages_used[3];
+      int targets[3];
+      pages_used[0] = 16 + 2 * (round % 2);
+      pages_used[1] = 17 + 2 * (round % 2);
+      pages_used[2] = 24 + round % 4;
+      foreach (pages_used[index]) targets[index] = unlocks[pages_used[index]] + 1;
+      demote_page(pages_used[0], 32'h0000_2200 + 32'(round) * 32'h53);
+      make_far(pages_used[1], 32'h2200_0000 + round, 1000 + 8 * (100 + round), 800 + 500 * round);
+      background(JobPromoteBg, pages_used[1]);
+      make_far(pages_used[2], 32'h2400_0000 + round, 1000 + 8 * (120 + round), 1500);
+      fwd_seed[61] = 32'h2400_0000 + round;
+      demand(JobPromoteRead, pages_used[2], 61, 0, 3);
+      wait_unlocks(pages_used[2], targets[2], 3000);
+      check("bandwidth cap: demand read done", pages[pages_used[2]].state == PageNear);
+      wait_unlocks(pages_used[0], targets[0], 10000);
+      wait_unlocks(pages_used[1], targets[1], 10000);
+      check("bandwidth cap: demotion done", pages[pages_used[0]].state == PageFar);
+      check("bandwidth cap: background promotion done", pages[pages_used[1]].state == PageNear);
+      foreach (pages_used[index]) begin
+        if (pages[pages_used[index]].state == PageNear) begin
+          frame_pool.push_back(int'(pages[pages_used[index]].frame));
+          frame_free_map[pages[pages_used[index]].frame] = 1'b1;
+        end
+        pages[pages_used[index]] = '0;
+      end
+    end
+    settle(500);
+    cap_watch = 1'b0;
+    total = cap_total;
+    $display("bandwidth cap: %0d background bytes in %0d cycles, worst window %0d for a cap of %0d",
+             total, cycle - start, cap_worst, cfg.bw_bytes + cfg.bw_burst);
+    check("bandwidth cap: the jobs moved more than two windows' worth", total > 2 * 16384);
+    check("bandwidth cap: a window held more than one refill", cap_worst > 8192);
+    cfg.bw_bytes = 32'd1 << 16;
+    cfg.bw_burst = 32'd1 << 16;
+  endtask
+
   initial begin
     cfg = '0;
     cfg.enable = 1'b1;
@@ -1368,6 +1652,7 @@ module tb_migrate;
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
 
+    test_writer_first_turn();
     test_promote_read();
     test_far_crossing();
     test_zero_fill();
@@ -1384,6 +1669,8 @@ module tb_migrate;
     test_demotion_failures();
     test_drains();
     test_stress();
+    test_rate_zero();
+    test_bandwidth_cap();
 
     settle(500);
     check("no job left", lock_used == '0 && job_slot_free == '1);

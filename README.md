@@ -104,7 +104,7 @@ the requirements.
 | Fuzzed streams, CI subset | as above | 40,000 with 0 failures, 99.948% agreement | `make test` (`decomp_fuzz_subset`) |
 | Protocol models | complete with no error | both complete with no error, in seconds | `make model` |
 | Near-port arbiter proof | proved | proved (PDR, unbounded) | `make formal` |
-| Mutants | every row killed, at most two waived | 22 of 30 killed, 2 waived, 1 proved equivalent, 5 open | `make mutants` |
+| Mutants | every row killed, at most two waived | 25 of 30 killed, 2 waived, 1 proved equivalent, 2 open | `make mutants` |
 
 The corpus is built from the ELF files and Python sources of the machine
 that runs the tests, so the compression and latency figures depend on it.
