@@ -30,6 +30,10 @@ Benches
    * - ``dv/tb/meta``
      - ``mtc_meta`` alone with a near memory model
      - a model of the table and the cache rules
+   * - ``dv/tb/host``
+     - ``mtc_host`` alone with a metadata responder and a near memory model,
+       and the write buffer RAM on the register-file macro models
+     - byte-level reference memory, a reference array for the RAM
    * - ``dv/tb/infra``
      - FIFO, CRC-32, SECDED codec, near-port arbiter
      - table-driven CRC, scoreboards
@@ -79,6 +83,8 @@ Cover points
    * - single-bit and double-bit entry errors, fill SLVERR, write-back SLVERR with a newer victim of the same page
      - top, meta
    * - every decoder error code, offsets 1 to 15 crossing a 16-byte beat, overlapping copies at offset 1
+     - decomp
+   * - three sequences merged into one beat, each copying bytes produced earlier in that beat
      - decomp
    * - far SLVERR on the last beat of a stream, far bit flips
      - decomp, top
