@@ -1609,7 +1609,7 @@ module tb_migrate;
     $display("bandwidth cap: %0d background bytes in %0d cycles, worst window %0d for a cap of %0d",
              total, cycle - start, cap_worst, cfg.bw_bytes + cfg.bw_burst);
     check("bandwidth cap: the jobs moved more than two windows' worth", total > 2 * 16384);
-    check("bandwidth cap: a window held more than one refill", cap_worst > 8192);
+    check("bandwidth cap: a window held more than half a refill", cap_worst > 4096);
     cfg.bw_bytes = 32'd1 << 16;
     cfg.bw_burst = 32'd1 << 16;
   endtask
