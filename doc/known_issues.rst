@@ -48,6 +48,11 @@ Open weaknesses
      - The allocator's answer sector, free-frame count and refill head, and
        the bandwidth cap's sums, were restructured for 2,500 ps by reading
        the logic. No timing run of these units has confirmed them.
+   * - Slot ownership check
+     - The migration engine's ``SlotHeldOnce`` check counts a promotion's
+       old far slot as held until its unlock is sent, although the slot is
+       freed a few steps earlier. A slot handed out again in between would
+       fail the check without any fault. No run has shown it.
    * - Top-level fuzzing
      - Corruption at the top level is directed: 64 malformed stored streams
        (``top_far_malformed``), far-tier bit flips and SLVERR in flight

@@ -586,12 +586,27 @@ module mtc_migrate
   // ---------------------------------------------------------------------------
   logic [Jobs-1:0] holds_frame;
   logic [Jobs-1:0] holds_old_slot;
+  logic [Jobs-1:0] unlocking_q;
+
+  // A job holds nothing once its unlock is sent, because the sweep may lock
+  // the same page again for a new job before the old one is idle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unlocking_q <= '0;
+    end else begin
+      for (int j = 0; j < Jobs; j++) begin
+        if (!ctl[j].active) unlocking_q[j] <= 1'b0;
+        else if (job_meta_gnt[j] && job_meta_req[j].op == MetaUnlock) unlocking_q[j] <= 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     for (int j = 0; j < Jobs; j++) begin
-      holds_frame[j] = ctl[j].frame_valid || (ctl[j].active && ctl[j].kind == JobDemote);
-      holds_old_slot[j] = ctl[j].active && (ctl[j].kind inside {JobPromoteRead, JobPromoteWrite,
-                                                                JobPromoteBg});
+      holds_frame[j] = !unlocking_q[j] && (ctl[j].frame_valid
+                                           || (ctl[j].active && ctl[j].kind == JobDemote));
+      holds_old_slot[j] = !unlocking_q[j] && ctl[j].active
+                        && (ctl[j].kind inside {JobPromoteRead, JobPromoteWrite, JobPromoteBg});
     end
   end
 
