@@ -39,17 +39,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_save_restore_live``
-     - Flush, allocator save, reset and restore with live pages work (every
-       page reads back, free frames match, demotions follow with no
-       allocator fault), but the bitmap audit after the save finds the bit
-       of class-0 slot 11 set for a slot no page owns. The cause is not yet
-       known.
-   * - ``top_zero_pages_bitmap``
-     - The bench's bitmap audit after a flush expects a bit only for slots
-       that pages own, while the allocator section now also sets the bits of
-       slots waiting in the prefetch. The audit has to move after a save or
-       learn the prefetch rule.
    * - ``top_race_sweep_demand_s1`` to ``_s3``
      - Host reads of referenced FAR pages while the sweep promotes the same
        pages fire the ``StartStable`` assertions of the decoder and of the
@@ -114,10 +103,15 @@ Open weaknesses
 
    * - Item
      - Reason
-   * - Mutants not killed
-     - Three rows of the mutant table (22, 27, 28) survive their tests.
-       Each is a gap in a bench, described in ``dv/mutants_open.txt``. Two
-       more are waived as equivalent in use and one is proved equivalent.
+   * - Allocator and migration timing
+     - The allocator's answer sector, free-frame count and refill head, and
+       the bandwidth cap's sums, were restructured for 2,500 ps by reading
+       the logic. No timing run of these units has confirmed them.
+   * - Slot ownership check
+     - The migration engine's ``SlotHeldOnce`` check counts a promotion's
+       old far slot as held until its unlock is sent, although the slot is
+       freed a few steps earlier. A slot handed out again in between would
+       fail the check without any fault. No run has shown it.
    * - Top-level fuzzing
      - Corruption at the top level is directed: 64 malformed stored streams
        (``top_far_malformed``), far-tier bit flips and SLVERR in flight
