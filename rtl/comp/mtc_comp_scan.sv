@@ -1,8 +1,9 @@
 // Scanner and hash table of the compressor. Every cycle it reads the next page word,
 // hashes the four bytes at each of its eight positions and looks them up in sixteen
 // 1R1W banks while inserting the same positions. Each entry holds its key bytes and the
-// page epoch, so hits are verified at lookup and the table is only cleared in the
-// background after the epoch wraps.
+// page epoch, so hits are verified at lookup. The table is cleared once after reset and
+// then scrubbed one index a cycle between pages, so an epoch never meets its own stale
+// entries when it comes round again.
 module mtc_comp_scan
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
@@ -35,10 +36,21 @@ module mtc_comp_scan
     ScanRun
   } scan_state_e;
 
+  // A scrub pass counts as done for an epoch only if it started after that epoch's last
+  // page ended. Pages do not start while the last finished pass began PassPages or more
+  // page starts ago, which keeps every reuse of an epoch behind a whole pass.
+  localparam int unsigned Epochs = (1 << EpochW) - 1;
+  localparam int unsigned PassPages = Epochs - 2;
+  localparam int unsigned PassPagesW = EpochW;
+
   scan_state_e                                  state_q;
   logic                                         pending_q;
   logic        [    EpochW-1:0]                 epoch_q;
   logic        [    IndexW-1:0]                 clear_index_q;
+  logic        [PassPagesW-1:0]                 pass_pages_q;
+  logic        [PassPagesW-1:0]                 swept_pages_q;
+  logic                                         scrub;
+  logic                                         go;
   logic        [WordCountW-1:0]                 issue_word_q;
   logic                                         issue;
   logic                                         drained;
@@ -75,6 +87,9 @@ module mtc_comp_scan
                  (issue_word_q < retire_i + WordCountW'(WindowSlots)) &&
                  (lines_i[LineW] || (issue_word_q + 1'b1 < {lines_i, 3'd0}));
   assign drained = issue_word_q[WordW] && !s1_valid_q && !s2_valid_q && !s3_valid_q;
+  assign scrub = (state_q == ScanIdle);
+  assign go = (state_q == ScanIdle) && (start_i || pending_q) && !abort_i &&
+              (swept_pages_q < PassPagesW'(PassPages));
   assign read_o = issue;
   assign read_word_o = issue_word_q[WordW-1:0];
 
@@ -84,31 +99,48 @@ module mtc_comp_scan
       pending_q     <= 1'b0;
       epoch_q       <= '0;
       clear_index_q <= '0;
+      pass_pages_q  <= '0;
+      swept_pages_q <= '0;
       issue_word_q  <= '0;
     end else begin
+      if (go) begin
+        pass_pages_q  <= pass_pages_q + 1'b1;
+        swept_pages_q <= swept_pages_q + 1'b1;
+      end
+      if (scrub) begin
+        clear_index_q <= clear_index_q + 1'b1;
+        if (clear_index_q == '1) begin
+          swept_pages_q <= pass_pages_q + PassPagesW'(go);
+          pass_pages_q  <= '0;
+        end
+      end
+
+
       unique case (state_q)
         ScanClear: begin
           clear_index_q <= clear_index_q + 1'b1;
           if (start_i) pending_q <= 1'b1;
           if (abort_i) pending_q <= 1'b0;
           if (clear_index_q == IndexW'(BankEntries - 1)) begin
-            state_q <= ScanIdle;
-            epoch_q <= '0;
+            state_q       <= ScanIdle;
+            epoch_q       <= '0;
+            pass_pages_q  <= '0;
+            swept_pages_q <= '0;
           end
         end
         ScanIdle: begin
-          if ((start_i || pending_q) && !abort_i) begin
+          if (start_i) pending_q <= 1'b1;
+          if (abort_i) pending_q <= 1'b0;
+          if (go) begin
             state_q      <= ScanRun;
             pending_q    <= 1'b0;
-            epoch_q      <= epoch_q + 1'b1;
+            epoch_q      <= (epoch_q == '1) ? EpochW'(1) : epoch_q + 1'b1;
             issue_word_q <= '0;
           end
         end
         ScanRun: begin
           if (issue) issue_word_q <= issue_word_q + 1'b1;
-          if (abort_i || drained) begin
-            state_q <= (epoch_q == '1) ? ScanClear : ScanIdle;
-          end
+          if (abort_i || drained) state_q <= ScanIdle;
         end
         default: state_q <= ScanClear;
       endcase
@@ -179,8 +211,8 @@ module mtc_comp_scan
       end
     end
 
-    // Background clear writes an invalid epoch to one index of every bank
-    if (state_q == ScanClear) begin
+    // Clear and scrub write an invalid epoch to one index of every bank
+    if (state_q == ScanClear || scrub) begin
       bank_write       = '1;
       bank_write_index = {HashBanks{clear_index_q}};
       bank_write_entry = '0;
@@ -231,6 +263,7 @@ module mtc_comp_scan
   // Checks
   `MTC_ASSERT(epoch_never_zero_in_scan, state_q == ScanRun |-> epoch_q != '0, clk_i, rst_ni)
   `MTC_ASSERT(no_start_while_running, start_i |-> state_q != ScanRun, clk_i, rst_ni)
+  `MTC_ASSERT(scrub_never_on_insert, scrub |-> !s2_valid_q, clk_i, rst_ni)
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_check
     logic [PosW-1:0] position;
