@@ -1,9 +1,9 @@
 // LZ4 block compressor. A page is loaded into one half of a double page buffer while
 // the previous page is compressed from the other half. The scanner hashes eight
 // positions a cycle into an epoch-tagged table, the match finder extends the earliest
-// verified hit greedily, and the encoder packs sequences into the output buffer with
-// their CRC-32. The result is held until release, and the next page is scanned and
-// matched meanwhile, with its encoder held until the output buffer is free.
+// verified hit greedily, and the encoder packs sequences into one half of a double
+// output buffer with their CRC-32. A result is held until release while the next page
+// is compressed into the other half.
 module mtc_comp
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
@@ -46,6 +46,9 @@ module mtc_comp
   logic                                     pack_start;
   logic                                     dead_q;
   logic                                     kill;
+  logic                                     write_half_q;
+  logic                                     result_half_q;
+  logic                                     pending_half_q;
 
   logic                                     page_full;
   logic         [LineCountW-1:0]            page_lines;
@@ -66,6 +69,7 @@ module mtc_comp
 
   logic                                     seq_valid;
   logic                                     seq_ready;
+  logic         [ SeqCountW-1:0]            backlog;
   sequence_t                                seq;
   chunk_t                                   chunk;
 
@@ -94,7 +98,7 @@ module mtc_comp
   assign finished = (core_q == CoreRun) && !zero_found && !dead_q && done && !flush_i;
   assign abort = flush_i || run_zero || kill || too_long;
   assign page_free = idle_zero || run_zero || too_long || finished;
-  assign pack_start = (core_q == CoreRun) && !packing_q && !result_q.valid && !dead_q && !abort;
+  assign pack_start = (core_q == CoreRun) && !packing_q && !dead_q && !abort;
   assign stream     = result_q.valid && !release_i && !flush_i && !result_q.zero &&
                       !result_q.incompressible;
 
@@ -116,13 +120,20 @@ module mtc_comp
       dead_q    <= 1'b0;
       result_q  <= '0;
       pending_q <= '0;
+      write_half_q   <= 1'b0;
+      result_half_q  <= 1'b0;
+      pending_half_q <= 1'b0;
     end else if (flush_i) begin
       core_q    <= CoreIdle;
       packing_q <= 1'b0;
       dead_q    <= 1'b0;
       result_q  <= '0;
       pending_q <= '0;
+      write_half_q   <= 1'b0;
+      result_half_q  <= 1'b0;
+      pending_half_q <= 1'b0;
     end else begin
+      if (finished) write_half_q <= !write_half_q;
       if (start) core_q <= CoreRun;
       if (pack_start) packing_q <= 1'b1;
       if (kill) dead_q <= 1'b1;
@@ -133,12 +144,18 @@ module mtc_comp
       end
 
       if (release_i) begin
-        result_q  <= pending_q;
-        pending_q <= '0;
+        result_q      <= pending_q;
+        result_half_q <= pending_half_q;
+        pending_q     <= '0;
       end
       if (outcome.valid) begin
-        if (!result_q.valid || (release_i && !pending_q.valid)) result_q <= outcome;
-        else pending_q <= outcome;
+        if (!result_q.valid || (release_i && !pending_q.valid)) begin
+          result_q      <= outcome;
+          result_half_q <= write_half_q;
+        end else begin
+          pending_q      <= outcome;
+          pending_half_q <= write_half_q;
+        end
       end
     end
   end
@@ -193,6 +210,7 @@ module mtc_comp
     .slot_i      (slot),
     .retire_o    (retire),
     .hopeless_o  (hopeless),
+    .backlog_i   (backlog),
     .read_o      (wide_read[ExtendPort]),
     .read_word_o (wide_word[ExtendPort]),
     .read_data_i (wide_data[ExtendPort]),
@@ -209,6 +227,7 @@ module mtc_comp
     .seq_valid_i(seq_valid),
     .seq_i      (seq),
     .seq_ready_o(seq_ready),
+    .backlog_o  (backlog),
     .read_o     (wide_read[LiteralPort]),
     .read_word_o(wide_word[LiteralPort]),
     .read_data_i(wide_data[LiteralPort]),
@@ -220,12 +239,15 @@ module mtc_comp
     .rst_ni      (rst_ni),
     .start_i     (pack_start),
     .abort_i     (flush_i || (packing_q && hopeless)),
+    .write_half_i(write_half_q),
     .chunk_i     (chunk),
     .done_o      (done),
     .overflow_o  (overflow),
     .length_o    (length),
     .crc_o       (crc),
-    .stream_i    (stream),
+    .stream_i       (stream),
+    .stream_half_i  (result_half_q),
+    .stream_length_i(result_q.length),
     .beat_o      (beat_o),
     .beat_ready_i(beat_ready_i)
   );

@@ -1,7 +1,8 @@
 // LZ4 sequence encoder of the compressor. Each sequence is turned into the byte
 // string token, literal length bytes, literals, offset and match length bytes, and
-// that string leaves sixteen bytes a cycle. Literal lanes come from one unaligned page
-// buffer read per cycle, so short sequences take a single cycle.
+// that string leaves sixteen bytes a cycle. A long match comes as a head record up to
+// the offset and a tail record with the length bytes. Literal lanes come from one
+// unaligned page buffer read per cycle, so short sequences take a single cycle.
 module mtc_comp_encode
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
@@ -12,9 +13,10 @@ module mtc_comp_encode
   input logic enable_i,
 
   // sequences from the match finder
-  input  logic      seq_valid_i,
-  input  sequence_t seq_i,
-  output logic      seq_ready_o,
+  input  logic                 seq_valid_i,
+  input  sequence_t            seq_i,
+  output logic                 seq_ready_o,
+  output logic [SeqCountW-1:0] backlog_o,
 
   // page buffer literal port
   output logic             read_o,
@@ -26,7 +28,6 @@ module mtc_comp_encode
 );
   `include "mtc_assert.svh"
 
-  localparam int unsigned SeqFifoDepth = 16;
   localparam logic [PosCountW-1:0] TokenMax = PosCountW'(15);
 
   // Sequence queue
@@ -38,6 +39,8 @@ module mtc_comp_encode
   // Length stage
   logic                          a_valid_q;
   logic                          a_last_q;
+  logic                          a_head_q;
+  logic                          a_tail_q;
   logic        [       PosW-1:0] a_anchor_q;
   logic        [  PosCountW-1:0] a_literals_q;
   logic        [       PosW-1:0] a_offset_q;
@@ -47,6 +50,8 @@ module mtc_comp_encode
   // Extension count stage
   logic                          b_valid_q;
   logic                          b_last_q;
+  logic                          b_head_q;
+  logic                          b_tail_q;
   logic        [       PosW-1:0] b_anchor_q;
   logic        [  PosCountW-1:0] b_literals_q;
   logic        [       PosW-1:0] b_offset_q;
@@ -81,7 +86,7 @@ module mtc_comp_encode
 
   mtc_fifo #(
     .Width($bits(sequence_t)),
-    .Depth(SeqFifoDepth)
+    .Depth(SeqQueueDepth)
   ) u_queue (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -92,7 +97,7 @@ module mtc_comp_encode
     .pop_i  (queue_pop),
     .data_o (queue_head),
     .empty_o(queue_empty),
-    .count_o()
+    .count_o(backlog_o)
   );
 
   assign seq_ready_o = !queue_full;
@@ -130,8 +135,10 @@ module mtc_comp_encode
   always_ff @(posedge clk_i) begin
     if (queue_pop) begin
       a_last_q     <= queue_head.last;
+      a_head_q     <= queue_head.head;
+      a_tail_q     <= queue_head.tail;
       a_anchor_q   <= queue_head.anchor;
-      a_literals_q <= queue_head.start - {1'b0, queue_head.anchor};
+      a_literals_q <= queue_head.head ? queue_head.start - {1'b0, queue_head.anchor} : '0;
       a_offset_q   <= queue_head.start[PosW-1:0] - queue_head.source;
       a_match_q    <= queue_head.finish - queue_head.start[PosW-1:0] - PosW'(MinMatch);
     end
@@ -151,12 +158,14 @@ module mtc_comp_encode
       match_sum    = match_excess + PosW'(1) + (match_excess >> 8);
 
       b_last_q         <= a_last_q;
+      b_head_q         <= a_head_q;
+      b_tail_q         <= a_tail_q;
       b_anchor_q       <= a_anchor_q;
       b_literals_q     <= a_literals_q;
       b_offset_q       <= a_offset_q;
       b_match_q        <= a_match_q[3:0];
       b_lit_long_q     <= (a_literals_q >= TokenMax);
-      b_match_long_q   <= !a_last_q && (a_match_q >= PosW'(TokenMax));
+      b_match_long_q   <= !a_last_q && (!a_tail_q || (a_match_q >= PosW'(TokenMax)));
       b_lit_excess_q   <= lit_excess[7:0];
       b_match_excess_q <= match_excess[7:0];
       b_lit_ext_q      <= ExtW'(lit_sum >> 8);
@@ -164,9 +173,10 @@ module mtc_comp_encode
     end
   end
 
-  // Descriptor of the next sequence
+  // Descriptor of the next sequence. A tail record skips the two offset bytes.
   always_comb begin
-    logic [ExtW-1:0] tail;
+    logic [ExtW-1:0] offset_bytes;
+    logic [ExtW-1:0] length_bytes;
     emit_load_fields.last = b_last_q;
     emit_load_fields.token[7:4] = b_lit_long_q ? 4'hf : b_literals_q[3:0];
     emit_load_fields.token[3:0] = b_last_q ? 4'h0 : (b_match_long_q ? 4'hf : b_match_q[3:0]);
@@ -175,10 +185,14 @@ module mtc_comp_encode
     emit_load_fields.match_ext = b_match_ext_q;
     emit_load_fields.match_rest = b_match_excess_q + 8'(b_match_ext_q);
     emit_load_fields.offset = b_offset_q;
-    emit_load_fields.head = b_lit_long_q ? b_lit_ext_q + ExtW'(2) : ExtW'(1);
+    emit_load_fields.tail_skip = !b_head_q;
+    if (!b_head_q) emit_load_fields.head = '0;
+    else if (b_lit_long_q) emit_load_fields.head = b_lit_ext_q + ExtW'(2);
+    else emit_load_fields.head = ExtW'(1);
     emit_load_fields.head_lit = b_literals_q + TotalW'(emit_load_fields.head);
-    tail = b_last_q ? ExtW'(0) : (b_match_long_q ? b_match_ext_q + ExtW'(3) : ExtW'(2));
-    emit_load_total = b_literals_q + TotalW'(emit_load_fields.head) + TotalW'(tail);
+    offset_bytes = (b_head_q && !b_last_q) ? ExtW'(2) : ExtW'(0);
+    length_bytes = (b_tail_q && b_match_long_q) ? b_match_ext_q + ExtW'(1) : ExtW'(0);
+    emit_load_total = emit_load_fields.head_lit + TotalW'(offset_bytes) + TotalW'(length_bytes);
     emit_load_pointer = b_anchor_q - PosW'(emit_load_fields.head);
   end
 
@@ -222,7 +236,7 @@ module mtc_comp_encode
     chunk_o.count = lane_count_q;
     for (int lane = 0; lane < SpanBytes; lane++) begin
       place = {lane_sent_q, 4'(lane)};
-      trail = place - lane_fields_q.head_lit;
+      trail = place - lane_fields_q.head_lit + (lane_fields_q.tail_skip ? TotalW'(2) : TotalW'(0));
       if (place == '0) head_byte = lane_fields_q.token;
       else if (place <= TotalW'(lane_fields_q.lit_ext)) head_byte = 8'hff;
       else head_byte = lane_fields_q.lit_rest;
@@ -241,5 +255,8 @@ module mtc_comp_encode
   `MTC_ASSERT(chunk_not_empty,
               chunk_o.valid |-> chunk_o.count != '0 && chunk_o.count <= ChunkCountW'(SpanBytes),
               clk_i, rst_ni)
-  `MTC_ASSERT(offset_in_window, b_take && !b_last_q |-> b_offset_q != '0, clk_i, rst_ni)
+  `MTC_ASSERT(offset_in_window, b_take && b_head_q && !b_last_q |-> b_offset_q != '0, clk_i,
+              rst_ni)
+  `MTC_ASSERT(tail_record_has_length, b_take && !b_head_q |-> b_tail_q && b_match_long_q, clk_i,
+              rst_ni)
 endmodule

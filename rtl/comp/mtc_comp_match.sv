@@ -1,9 +1,10 @@
 // Greedy match finder of the compressor. It walks the window slots written by the
-// scanner, takes the earliest verified hit at or after the current position, and
-// extends that match sixteen bytes a cycle by reading the source through the wide page
-// buffer port and comparing it with the window bytes. Reads are issued one step ahead,
-// and the seek from every possible match end is prepared beside the compare, so the
-// next match can start in the cycle the current one stops.
+// scanner sixteen positions a cycle, takes the earliest verified hit, and extends that
+// match sixteen bytes a cycle by comparing the source, read through the wide page buffer
+// port, with the window bytes. The seek from every possible match end is prepared beside
+// the compare, so the next match can start in the cycle the current one stops. When the
+// finder falls behind the scan or the encoder queue fills up, hits are dropped until it
+// catches up, so short matches never hold the scan back.
 module mtc_comp_match
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
@@ -19,6 +20,9 @@ module mtc_comp_match
   input  window_slot_t                  slot_i,
   output logic         [WordCountW-1:0] retire_o,
   output logic                          hopeless_o,
+
+  // encoder queue fill
+  input logic [SeqCountW-1:0] backlog_i,
 
   // page buffer wide port
   output logic             read_o,
@@ -54,6 +58,7 @@ module mtc_comp_match
   logic         [ PosCountW-1:0] issue_pos_q;
   logic         [      PosW-1:0] issue_src_q;
   logic                          cmp_valid_q;
+  logic                          first_q;
   logic         [      PosW-1:0] cmp_pos_q;
   logic         [           2:0] cmp_offset_q;
 
@@ -75,35 +80,61 @@ module mtc_comp_match
     return (written >= word + WordCountW'(2)) || (written == WordCountW'(PageWords));
   endfunction
 
-  // Seek on the head word
-  logic [    WordW-1:0]           head_word;
-  logic [WordBytes-1:0]           head_hit;
-  logic [WordBytes-1:0][PosW-1:0] head_after_key;
-  logic                           head_ready;
-  logic                           page_done;
-  logic                           found;
-  logic [          2:0]           found_lane;
-  logic [     PosW-1:0]           found_pos;
-  logic [     PosW-1:0]           found_after_key;
+  // Rate limit. The schedule follows the scanner's slot writes and keeps counting one
+  // word a cycle once the page is written, so the lag also bounds the finder's tail.
+  logic [ScheduleW-1:0] schedule_q;
+  logic [ScheduleW-1:0] lag;
+  logic                 crowded_q;
+  logic                 stalled_q;
 
-  assign head_word      = cur_q[PosW-1:3];
-  assign head_hit       = slots_q[head_word[SlotW-1:0]].hit;
-  assign head_after_key = slots_q[head_word[SlotW-1:0]].after_key;
-  assign head_ready     = compare_ready(written_q, WordCountW'(head_word) + 1'b1);
-  assign page_done      = (cur_q > PosCountW'(LastMatchStart));
+  // Seek on the head word and the one after it
+  localparam int unsigned SeekLanes = 2 * WordBytes;
+  localparam int unsigned SeekLaneW = $clog2(SeekLanes);
+
+  logic [     WordW-1:0]           head_word;
+  logic [WordCountW-1:0]           head_next;
+  logic [ SeekLanes-1:0]           head_hit;
+  logic [ SeekLanes-1:0][PosW-1:0] head_after_key;
+  logic                            head_known;
+  logic                            head_ready;
+  logic                            page_done;
+  logic                            found;
+  logic [ SeekLaneW-1:0]           found_lane;
+  logic [      PosW-1:0]           found_pos;
+  logic [      PosW-1:0]           found_after_key;
+
+  assign head_word = cur_q[PosW-1:3];
+  assign head_next = WordCountW'(head_word) + 1'b1;
+  assign head_hit = {slots_q[head_next[SlotW-1:0]].hit, slots_q[head_word[SlotW-1:0]].hit};
+  assign head_after_key = {
+    slots_q[head_next[SlotW-1:0]].after_key, slots_q[head_word[SlotW-1:0]].after_key
+  };
+  assign head_known = (written_q > head_next) || (written_q == WordCountW'(PageWords));
+  assign page_done = (cur_q > PosCountW'(LastMatchStart));
 
   always_comb begin
+    logic [PosCountW-1:0] position;
     found      = 1'b0;
     found_lane = '0;
-    for (int lane = WordBytes - 1; lane >= 0; lane--) begin
-      if (head_hit[lane] && (3'(lane) >= cur_q[2:0]) &&
-          ({head_word, 3'(lane)} <= PosW'(LastMatchStart))) begin
+    for (int lane = SeekLanes - 1; lane >= 0; lane--) begin
+      position = {1'b0, head_word, 3'd0} + PosCountW'(lane);
+      if (head_hit[lane] && !crowded_q && (SeekLaneW'(lane) >= {1'b0, cur_q[2:0]}) &&
+          (position <= PosCountW'(LastMatchStart))) begin
         found      = 1'b1;
-        found_lane = 3'(lane);
+        found_lane = SeekLaneW'(lane);
       end
     end
-    found_pos       = {head_word, found_lane};
+    found_pos       = {head_word, 3'd0} + PosW'(found_lane);
     found_after_key = head_after_key[found_lane];
+  end
+
+  // The first compare of a found match reads the slot after the key and the one after it
+  always_comb begin
+    logic [WordCountW-1:0] compare_word;
+    if (found_lane < SeekLaneW'(WordBytes - MinMatch)) compare_word = WordCountW'(head_word);
+    else if (found_lane < SeekLaneW'(SeekLanes - MinMatch)) compare_word = head_next;
+    else compare_word = head_next + 1'b1;
+    head_ready = head_known && (!found || compare_ready(written_q, compare_word));
   end
 
   assign seek_go   = (state_q == MatchSeek) && seq_ready_i && (page_done || head_ready);
@@ -199,7 +230,7 @@ module mtc_comp_match
     end
     chain_known     = resume_known[matched];
     chain_hit       = resume_hit[matched];
-    chain_start     = resume_start[matched];
+    chain_start     = resume_start[matched] && !crowded_q;
     chain_pos       = resume_pos[matched];
     chain_after_key = resume_after_key[matched];
     chain_skip      = resume_skip[matched];
@@ -226,10 +257,15 @@ module mtc_comp_match
     end
   end
 
-  // Sequence out
+  // Sequence out. A match still running after its first compare is at least 20 bytes
+  // long, so its token is known then. Its head goes out at once and its length bytes
+  // follow when it stops, so the encoder never waits for a long match to end before it
+  // packs the literals in front of it.
   always_comb begin
     seq_valid_o  = 1'b0;
     seq_o.last   = 1'b0;
+    seq_o.head   = first_q;
+    seq_o.tail   = stop;
     seq_o.anchor = anchor_q;
     seq_o.start  = {1'b0, start_q};
     seq_o.source = source_q;
@@ -237,8 +273,10 @@ module mtc_comp_match
     if (seek_go && page_done) begin
       seq_valid_o = 1'b1;
       seq_o.last  = 1'b1;
+      seq_o.head  = 1'b1;
+      seq_o.tail  = 1'b0;
       seq_o.start = PosCountW'(PageBytes);
-    end else if (extend_go && cmp_valid_q && stop) begin
+    end else if (extend_go && cmp_valid_q && (stop || first_q)) begin
       seq_valid_o = 1'b1;
     end
   end
@@ -280,6 +318,26 @@ module mtc_comp_match
     end
   end
 
+  assign lag = schedule_q - ScheduleW'(retire_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      schedule_q <= '0;
+      crowded_q  <= 1'b0;
+      stalled_q  <= 1'b0;
+    end else if (abort_i || start_i) begin
+      schedule_q <= '0;
+      crowded_q  <= 1'b0;
+      stalled_q  <= 1'b0;
+    end else begin
+      if (slot_write_i || (written_q == WordCountW'(PageWords) && schedule_q != '1)) begin
+        schedule_q <= schedule_q + 1'b1;
+      end
+      crowded_q <= (lag >= ScheduleW'(LagLimit)) || (backlog_i >= SeqCountW'(BacklogLimit));
+      if (state_q != MatchIdle && !seq_ready_i) stalled_q <= 1'b1;
+    end
+  end
+
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,6 +350,7 @@ module mtc_comp_match
       issue_pos_q  <= '0;
       issue_src_q  <= '0;
       cmp_valid_q  <= 1'b0;
+      first_q      <= 1'b0;
       cmp_pos_q    <= '0;
       cmp_offset_q <= '0;
     end else if (abort_i) begin
@@ -315,23 +374,26 @@ module mtc_comp_match
           start_q      <= found_pos;
           source_q     <= found_after_key - PosW'(MinMatch);
           cmp_valid_q  <= 1'b1;
+          first_q      <= 1'b1;
           cmp_pos_q    <= found_pos + PosW'(MinMatch);
           cmp_offset_q <= found_after_key[2:0];
           issue_pos_q  <= {1'b0, found_pos} + PosCountW'(MinMatch + Step);
           issue_src_q  <= found_after_key + PosW'(Step);
         end else begin
-          cur_q <= {WordCountW'(head_word) + 1'b1, 3'd0};
+          cur_q <= {head_next + 1'b1, 3'd0};
         end
       end
 
       // Extend, then chain into the next match or skip the rest of the end word
       if (extend_go) begin
+        if (cmp_valid_q) first_q <= 1'b0;
         if (cmp_valid_q && stop) begin
           anchor_q <= finish;
           if (chain_known && chain_start) begin
             start_q      <= chain_pos;
             source_q     <= chain_after_key - PosW'(MinMatch);
             cmp_valid_q  <= 1'b1;
+            first_q      <= 1'b1;
             cmp_pos_q    <= chain_pos + PosW'(MinMatch);
             cmp_offset_q <= chain_after_key[2:0];
             issue_pos_q  <= {1'b0, chain_pos} + PosCountW'(MinMatch + Step);
@@ -360,6 +422,12 @@ module mtc_comp_match
   end
 
   // Checks
+  `MTC_ASSERT_INIT(window_covers_lag, LagLimit + LagOvershoot + ScanDepth < WindowSlots)
+  `MTC_ASSERT(lag_bounded,
+              state_q != MatchIdle && !stalled_q |-> lag <= ScheduleW'(LagLimit + LagOvershoot),
+              clk_i, rst_ni)
+  `MTC_ASSERT(retire_behind_schedule, state_q != MatchIdle |-> ScheduleW'(retire_o) <= schedule_q,
+              clk_i, rst_ni)
   `MTC_ASSERT(slot_in_order, slot_write_i |-> {1'b0, slot_word_i} == written_q, clk_i, rst_ni)
   `MTC_ASSERT(slot_not_live,
               slot_write_i |-> {1'b0, slot_word_i} < retire_o + WordCountW'(WindowSlots), clk_i,
@@ -367,8 +435,13 @@ module mtc_comp_match
   `MTC_ASSERT(source_before_start, state_q == MatchExtend |-> source_q < start_q, clk_i, rst_ni)
   `MTC_ASSERT(
     match_end_legal,
-    seq_valid_o && !seq_o.last |-> seq_o.finish <= PosW'(MatchEndLimit) && seq_o.finish >= seq_o.start[PosW-1:0] + PosW'(MinMatch) && seq_o.start[PosW-1:0] <= PosW'(LastMatchStart),
+    seq_valid_o && seq_o.tail |-> seq_o.finish <= PosW'(MatchEndLimit) && seq_o.finish >= seq_o.start[PosW-1:0] + PosW'(MinMatch) && seq_o.start[PosW-1:0] <= PosW'(LastMatchStart),
     clk_i, rst_ni)
+  `MTC_ASSERT(head_before_tail, seq_valid_o && !seq_o.head |-> !first_q && seq_o.tail, clk_i,
+              rst_ni)
+  `MTC_ASSERT(split_match_is_long,
+              seq_valid_o && !seq_o.tail && !seq_o.last |-> seq_o.finish >= seq_o.start[PosW-1:0] + PosW'(MinMatch + Step),
+              clk_i, rst_ni)
   `MTC_ASSERT(anchor_monotonic,
               seq_valid_o |-> seq_o.anchor <= seq_o.start[PosW-1:0] || seq_o.last, clk_i, rst_ni)
   `MTC_ASSERT(compare_slot_written, extend_go && cmp_valid_q |-> compare_ready(

@@ -1,6 +1,7 @@
-// Output side of the compressor. It packs stream chunks into 32-byte words of the
-// 3,584-byte output buffer while running the CRC-32, stops the page as soon as the
-// stream would pass the buffer, and later reads the words back out as far beats.
+// Output side of the compressor. It packs stream chunks into 32-byte words of one half
+// of a double output buffer while running the CRC-32, and stops the page as soon as
+// the stream would pass 3,584 bytes. The other half meanwhile holds the previous
+// stream and reads it back out as far beats.
 module mtc_comp_outbuf
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
@@ -9,6 +10,7 @@ module mtc_comp_outbuf
   input logic rst_ni,
   input logic start_i,
   input logic abort_i,
+  input logic write_half_i,
 
   // stream chunks from the encoder
   input chunk_t chunk_i,
@@ -20,7 +22,9 @@ module mtc_comp_outbuf
   output logic [      CrcW-1:0] crc_o,
 
   // beats of the finished stream
-  input  logic       stream_i,
+  input  logic                  stream_i,
+  input  logic                  stream_half_i,
+  input  logic [StreamLenW-1:0] stream_length_i,
   output comp_beat_t beat_o,
   input  logic       beat_ready_i
 );
@@ -188,7 +192,7 @@ module mtc_comp_outbuf
   logic                                      queue_full;
   logic                                      queue_pop;
 
-  assign beat_total = StreamBeatW'((length_q + StreamLenW'(OutWordBytes - 1)) >> OutFillW);
+  assign beat_total = StreamBeatW'((stream_length_i + StreamLenW'(OutWordBytes - 1)) >> OutFillW);
   assign read = stream_i && (beat_next_q < beat_total) &&
                 (32'(queued) + 32'(read_q) < BeatFifoDepth);
 
@@ -211,14 +215,14 @@ module mtc_comp_outbuf
 
   mtc_ram_1r1w #(
     .Width(OutW),
-    .Depth(1 << OutWordW)
+    .Depth(2 << OutWordW)
   ) u_ram (
     .clk_i       (clk_i),
     .write_i     (write),
-    .write_addr_i(write_index),
+    .write_addr_i({write_half_i, write_index}),
     .write_data_i(write_data),
     .read_i      (read),
-    .read_addr_i (OutWordW'(beat_next_q)),
+    .read_addr_i ({stream_half_i, OutWordW'(beat_next_q)}),
     .read_data_o (read_data)
   );
 
@@ -254,6 +258,9 @@ module mtc_comp_outbuf
   `MTC_ASSERT(length_in_buffer, 32'(length_q) <= StreamMaxBytes, clk_i, rst_ni)
   `MTC_ASSERT(queue_room, read_q && stream_i |-> !queue_full, clk_i, rst_ni)
   `MTC_ASSERT(no_chunk_when_idle, chunk_q.valid |-> packing_q, clk_i, rst_ni)
+  `MTC_ASSERT(write_other_half, write && stream_i |-> write_half_i != stream_half_i, clk_i, rst_ni)
+  `MTC_ASSERT(write_half_stable, packing_q || flush_q || ending_q |-> $stable(write_half_i), clk_i,
+              rst_ni)
 
 `ifndef SYNTHESIS
   // A beat held against ready stays put. The held beat is kept in flops here because the

@@ -37,8 +37,21 @@ package mtc_comp_pkg;
   } hash_entry_t;
 
   // Scan results of one word, kept in the window
-  localparam int unsigned WindowSlots = 16;
+  localparam int unsigned WindowSlots = 32;
   localparam int unsigned SlotW = $clog2(WindowSlots);
+
+  // Rate limits of the match finder. It takes no new match while it trails the scan by
+  // LagLimit words or more, or while the encoder holds BacklogLimit queued sequences, so
+  // the window never fills and the scan never waits. ScanDepth words are in flight from
+  // issue to slot write, and the lag can pass its limit by LagOvershoot before the
+  // registered limit takes effect.
+  localparam int unsigned ScanDepth = 3;
+  localparam int unsigned LagLimit = 26;
+  localparam int unsigned LagOvershoot = 2;
+  localparam int unsigned ScheduleW = WordCountW + 1;
+  localparam int unsigned SeqQueueDepth = 16;
+  localparam int unsigned SeqCountW = $clog2(SeqQueueDepth + 1);
+  localparam int unsigned BacklogLimit = 8;
 
   typedef struct packed {
     logic [WordBytes-1:0]           hit;
@@ -47,9 +60,12 @@ package mtc_comp_pkg;
   } window_slot_t;
 
   // One LZ4 sequence as positions in the page. The last one has literals only
-  // and its start is the page end.
+  // and its start is the page end. A long match is sent in two parts, the head
+  // (token, literals and offset) and then the tail (match length bytes).
   typedef struct packed {
     logic                 last;
+    logic                 head;
+    logic                 tail;
     logic [PosW-1:0]      anchor;
     logic [PosCountW-1:0] start;
     logic [PosW-1:0]      source;
@@ -68,6 +84,7 @@ package mtc_comp_pkg;
     logic [ExtW-1:0]   match_ext;
     logic [7:0]        match_rest;
     logic [PosW-1:0]   offset;
+    logic              tail_skip;
     logic [ExtW-1:0]   head;
     logic [TotalW-1:0] head_lit;
   } seq_fields_t;
