@@ -44,6 +44,25 @@ constexpr int kStreamMaxBytes = 3584;
 constexpr double kRatioTarget = 1.25;
 constexpr uint64_t kWatchdog = 20000;
 
+// Rate bound of one page: 4,096 bytes at 8 a cycle, plus the fixed depth of the
+// compressor from the first line to the result. The match finder may trail the scan by
+// its lag limit, and the encoder queue may hold its backlog limit ahead of the last record.
+constexpr int kScanCycles = 4096 / 8;
+constexpr int kStartCycles = 2;        // line write, page start
+constexpr int kScanDepthCycles = 4;    // issue to slot count
+constexpr int kFinderLagCycles = 28;   // lag limit and overshoot
+constexpr int kLastSeekCycles = 2;     // seek past the last match start, last record
+constexpr int kBacklogCycles = 10;     // records ahead of the last, one cycle each
+constexpr int kEncodeCycles = 5;       // queue, length, extension, emit, lane
+constexpr int kPackCycles = 4;         // pack, last word, end, done
+constexpr int kResultCycles = 1;       // result register
+constexpr int kPipelineCycles = kStartCycles + kScanDepthCycles + kFinderLagCycles + kLastSeekCycles +
+                                kBacklogCycles + kEncodeCycles + kPackCycles + kResultCycles;
+constexpr int kPageCycleBound = kScanCycles + kPipelineCycles;
+
+// The hash table is cleared for 256 cycles after reset, and the rate is measured after that
+constexpr int kTableClearCycles = 256 + 8;
+
 struct Policy {
   int line_gap = 0;
   int beat_stall = 0;
@@ -550,13 +569,59 @@ int run_corpus(uint64_t seed, const std::vector<Page>& pages) {
   return summarize(bench, "comp corpus", false);
 }
 
+// Worst cycles per page against the rate bound. A page alone counts from its first
+// line to its result, and back to back from the previous result to its own.
+struct PageCycles {
+  uint64_t worst = 0, median = 0, pages = 0;
+  std::string worst_page;
+};
+
+PageCycles page_cycles(Bench& bench, bool back_to_back) {
+  PageCycles figure;
+  std::vector<uint64_t> cycles;
+  uint64_t previous = 0;
+  for (const PageJob& job : bench.finished()) {
+    if (job.flushed || !job.has_result || !job.errors.empty()) continue;
+    bool follows = back_to_back && previous;
+    uint64_t spent = follows ? job.result_cycle - previous : job.result_cycle - job.first_line_cycle + 1;
+    previous = job.result_cycle;
+    cycles.push_back(spent);
+    if (spent > figure.worst) {
+      figure.worst = spent;
+      figure.worst_page = job.page->source;
+    }
+  }
+  figure.pages = cycles.size();
+  figure.median = median(cycles);
+  return figure;
+}
+
+bool report_cycles(const char* title, const PageCycles& figure) {
+  bool ok = figure.pages && figure.worst <= uint64_t(kPageCycleBound);
+  std::printf("cycles per page %s: median %llu, worst %llu (%s), bound %d: %s\n", title,
+              (unsigned long long)figure.median, (unsigned long long)figure.worst, figure.worst_page.c_str(),
+              kPageCycleBound, ok ? "met" : "MISSED");
+  return ok;
+}
+
 int run_ratio(uint64_t seed, const std::vector<Page>& pages) {
-  Bench bench(seed);
+  Bench alone(seed);
+  alone.idle(kTableClearCycles);
   Policy solo;
   solo.solo = true;
-  for (const Page& page : pages) bench.submit(page, solo);
-  bench.drain();
-  return summarize(bench, "comp ratio", true);
+  for (const Page& page : pages) alone.submit(page, solo);
+  alone.drain();
+  int status = summarize(alone, "comp ratio, pages alone", true);
+
+  Bench stream(seed);
+  stream.idle(kTableClearCycles);
+  for (const Page& page : pages) stream.submit(page, Policy{});
+  stream.drain();
+  status |= summarize(stream, "comp ratio, back to back", true);
+
+  bool alone_ok = report_cycles("alone, first line to result", page_cycles(alone, false));
+  bool stream_ok = report_cycles("back to back, result to result", page_cycles(stream, true));
+  return (status || !alone_ok || !stream_ok) ? 1 : 0;
 }
 
 // Pages made for the corners: sizes around 3,584, matches up to the last byte,
