@@ -437,8 +437,6 @@ module mtc_comp_match
     match_end_legal,
     seq_valid_o && seq_o.tail |-> seq_o.finish <= PosW'(MatchEndLimit) && seq_o.finish >= seq_o.start[PosW-1:0] + PosW'(MinMatch) && seq_o.start[PosW-1:0] <= PosW'(LastMatchStart),
     clk_i, rst_ni)
-  `MTC_ASSERT(head_before_tail, seq_valid_o && !seq_o.head |-> !first_q && seq_o.tail, clk_i,
-              rst_ni)
   `MTC_ASSERT(split_match_is_long,
               seq_valid_o && !seq_o.tail && !seq_o.last |-> seq_o.finish >= seq_o.start[PosW-1:0] + PosW'(MinMatch + Step),
               clk_i, rst_ni)
@@ -450,4 +448,21 @@ module mtc_comp_match
     chain_after_finish,
     extend_go && cmp_valid_q && stop && chain_known && chain_start |-> chain_pos >= finish, clk_i,
     rst_ni)
+
+`ifndef SYNTHESIS
+  // A head record without its tail is followed by that tail and nothing else
+  logic split_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_open_q <= 1'b0;
+    end else if (abort_i || start_i) begin
+      split_open_q <= 1'b0;
+    end else if (seq_valid_o && seq_ready_i) begin
+      split_open_q <= seq_o.head && !seq_o.tail && !seq_o.last;
+    end
+  end
+
+  `MTC_ASSERT(tail_follows_head, seq_valid_o |-> (seq_o.head == !split_open_q), clk_i, rst_ni)
+`endif
 endmodule
