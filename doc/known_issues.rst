@@ -23,11 +23,6 @@ Missed targets
        starts, and the decoder takes up to 343 cycles from the first far beat
        to the last line (``make test``, ``decomp_latency`` and
        ``top_perf_far_latency``).
-   * - Compressor rate
-     - A page alone takes a median of 554 cycles from its first line to its
-       result (maximum 950 on dense pages with about one match per cycle),
-       against 512 at 8 input bytes per cycle. Back to back, about 640 cycles
-       a page (``comp_ratio``).
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 717 cycles (``top_perf_far_latency``). No target is set for it.
@@ -48,6 +43,13 @@ Failing tests
      - Reason
    * - ``top_perf_far_latency``
      - The metadata-miss case above.
+   * - ``comp_synthetic_rate``
+     - Literals are packed only once the match that ends their run has been
+       found, at 16 bytes a cycle, so a long literal run that ends late in
+       the page is still being packed after the scan. Pages of 3,500 to 3,552
+       random bytes before a repeating tail take up to 689 cycles against the
+       bound of 568. Every corpus page meets the bound (``make test``,
+       ``comp_ratio``: worst 564 cycles alone, 562 back to back).
    * - ``top_save_restore_live``
      - Flush, allocator save, reset and restore with live pages work (every
        page reads back, free frames match, demotions follow with no

@@ -574,6 +574,7 @@ int run_corpus(uint64_t seed, const std::vector<Page>& pages) {
 struct PageCycles {
   uint64_t worst = 0, median = 0, pages = 0;
   std::string worst_page;
+  std::vector<std::string> over;
 };
 
 PageCycles page_cycles(Bench& bench, bool back_to_back) {
@@ -586,6 +587,7 @@ PageCycles page_cycles(Bench& bench, bool back_to_back) {
     uint64_t spent = follows ? job.result_cycle - previous : job.result_cycle - job.first_line_cycle + 1;
     previous = job.result_cycle;
     cycles.push_back(spent);
+    if (spent > uint64_t(kPageCycleBound)) figure.over.push_back(job.page->source + ": " + std::to_string(spent));
     if (spent > figure.worst) {
       figure.worst = spent;
       figure.worst_page = job.page->source;
@@ -598,6 +600,9 @@ PageCycles page_cycles(Bench& bench, bool back_to_back) {
 
 bool report_cycles(const char* title, const PageCycles& figure) {
   bool ok = figure.pages && figure.worst <= uint64_t(kPageCycleBound);
+  for (size_t i = 0; i < figure.over.size() && i < 20; ++i) {
+    std::printf("  page over the bound, %s cycles\n", figure.over[i].c_str());
+  }
   std::printf("cycles per page %s: median %llu, worst %llu (%s), bound %d: %s\n", title,
               (unsigned long long)figure.median, (unsigned long long)figure.worst, figure.worst_page.c_str(),
               kPageCycleBound, ok ? "met" : "MISSED");
@@ -692,6 +697,20 @@ int run_synthetic(uint64_t seed) {
   return summarize(bench, "comp synthetic", false, true);
 }
 
+// The rate bound on the corner pages, each alone
+int run_synthetic_rate(uint64_t seed) {
+  std::vector<Page> pages = synthetic_pages(seed);
+  Bench bench(seed);
+  bench.idle(kTableClearCycles);
+  Policy solo;
+  solo.solo = true;
+  for (const Page& page : pages) bench.submit(page, solo);
+  bench.drain();
+  int status = summarize(bench, "comp synthetic rate", false);
+  bool ok = report_cycles("alone, first line to result", page_cycles(bench, false));
+  return (status || !ok) ? 1 : 0;
+}
+
 // Pages spliced from corpus lines, with repeated, zero and shifted lines
 int run_mixed(uint64_t seed, const std::vector<Page>& pages, int count) {
   std::vector<Page> mixed(static_cast<size_t>(count));
@@ -783,6 +802,7 @@ int main(int argc, char** argv) {
   }
 
   if (mode == "synthetic") return run_synthetic(seed);
+  if (mode == "synthetic_rate") return run_synthetic_rate(seed);
 
   std::vector<Page> pages;
   try {
