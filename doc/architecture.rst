@@ -135,6 +135,117 @@ Freed frames and slots go through one delayed path in the migration engine.
 A frame returns to the allocator only after every write to it has its B and
 the tracker reports no transaction holding a translation to it.
 
+Compressor
+----------
+
+A page enters the compressor as 64 lines, one a cycle, into one half of a
+double page buffer while the previous page is compressed from the other half.
+The scan starts with the first line and follows the load. Every later stage
+runs at least as fast as the scan, so a page takes 512 scan cycles plus a
+fixed pipeline depth, alone or back to back.
+
+.. list-table:: Compressor stages
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Work per cycle
+   * - Scan
+     - ``mtc_comp_scan``
+     - one 8-byte word. The 4 key bytes at each of its 8 positions are hashed
+       and looked up in 16 banks of 256 entries, and the same positions are
+       inserted. A bank wanted by two positions serves the earliest lookup and
+       the latest insert, and the other candidates are dropped.
+   * - Match finder
+     - ``mtc_comp_match``
+     - 16 positions of seek or 16 bytes of match extension, from a window of
+       the last 32 scanned words
+   * - Encoder
+     - ``mtc_comp_encode``
+     - 16 bytes of LZ4 stream from one sequence record
+   * - Output buffer
+     - ``mtc_comp_outbuf``
+     - 16 stream bytes packed into 32-byte words with their CRC-32
+
+Each hash entry holds its key bytes and the 8-bit epoch of its page, so a hit
+is verified at lookup and the table needs no clearing between pages. It is
+cleared once after reset, which takes 256 cycles, and the first page waits
+for that. After that, the scan writes an invalid epoch to one index of every
+bank in each cycle that it is idle between pages. An epoch comes round again
+after 255 pages, so a page only starts if the last complete scrub pass began
+within the last 253 page starts. A page that runs to its end leaves the scan
+idle for the tail of the match finder and the encoder, about a dozen cycles,
+so only a long run of pages that end early (zero or incompressible pages) can
+reach that limit, and the next page then waits at most 256 cycles.
+
+The match finder takes the earliest verified hit in a 16-position seek and
+extends it 16 bytes a cycle, comparing the source read from the page buffer
+with the window. The seek from every possible match end is prepared beside
+the compare, so the next match can start in the cycle the current one stops.
+
+Rate limit
+~~~~~~~~~~
+
+A match costs the finder at least one cycle, so a run of short matches covers
+fewer than 8 bytes a cycle and would fall behind the scan. The finder
+therefore counts its lag, the number of words it trails the scan, with a
+schedule that keeps counting one word a cycle after the last word is scanned.
+While the lag is 26 words or more, or the encoder queue holds 8 records or
+more, it starts no match. Hits are dropped, the seek moves 16 positions a
+cycle, and the finder gains one word a cycle on the scan. A match under way
+extends at 16 bytes a cycle, which also gains on the scan. The limits are
+registered, so the lag can pass 26 by at most 2 words. With 3 words between
+issue and slot write, at most 31 of the 32 window slots are ever live, so the
+window never holds the scan. Dropping hits costs compression on dense pages
+only. Over the corpus the compressed size is 1.080 times that of
+``LZ4_compress_default``.
+
+A match that is still running after its first compare is at least 20 bytes
+long, so its token is known at that point. The finder sends a head record
+(token, literals and offset) at once and a tail record with the length bytes
+when the match stops. The literals in front of a long match, such as a table
+followed by zero padding, are then packed while the match is being extended.
+
+The output buffer has two halves of 3,584 bytes. A finished stream waits in
+its half until release and is read out as far beats while the next page packs
+into the other half, so a slow far port never holds the encoder.
+
+Cycle bound
+~~~~~~~~~~~
+
+A page takes at most 568 cycles from its first line to its result, and back
+to back at most 568 cycles from one result to the next. The bound is 512
+scan cycles plus the depth below, and ``comp_ratio`` checks it on every page
+of the corpus.
+
+.. list-table:: Pipeline depth of the cycle bound
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+   * - line write and page start
+     - 2
+   * - scan issue to slot count
+     - 4
+   * - finder lag limit and overshoot
+     - 28
+   * - seek past the last match start and last record
+     - 2
+   * - encoder records ahead of the last one, one cycle each
+     - 10
+   * - encoder queue, length, extension, emit and lane stages
+     - 5
+   * - packing, last word, end and done
+     - 4
+   * - result register
+     - 1
+
+The bound assumes that a record takes one encoder cycle. Literals are packed
+only when the match that ends their run has been found, at 16 bytes a cycle,
+so a long literal run that ends late in the page is still being packed after
+the scan. A page of 3,500 random bytes followed by a repeating tail takes up
+to 689 cycles (``comp_synthetic_rate``).
+
 Protocol models
 ---------------
 

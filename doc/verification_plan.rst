@@ -158,7 +158,11 @@ Targets
      - ends within 1,200 cycles
      - ``make test`` (decomp, top)
    * - compressed size over the corpus
-     - at most 1.25 times ``LZ4_compress_default``
+     - at most 1.25 times ``LZ4_compress_default``, alone and back to back
+     - ``make test`` (comp)
+   * - compressor rate on every corpus page
+     - 8 input bytes a cycle, so at most 512 cycles plus the pipeline depth
+       from first line to result alone, and from result to result back to back
      - ``make test`` (comp)
    * - fuzzed streams
      - 200,000 with no hang, no out-of-buffer write, no data after an error,

@@ -99,7 +99,8 @@ the requirements.
 | Added latency on a metadata hit | at most 6 cycles | 6 (maximum and median over 256 reads) | `make test` (`top_perf_hit_latency`) |
 | Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata hit: max 413, median 353; metadata miss: max 437, median 419 (missed) | `make test` (`top_perf_far_latency`) |
 | Any stream, however malformed | ends within 1,200 cycles | 467 cycles AR to last beat at the top level, 414 cycles after the last beat in the decoder bench | `make test` (`top_far_malformed`, `decomp_fuzz_subset`) |
-| Compressed size over the corpus | at most 1.25 times `LZ4_compress_default` | 1.059 (ELF 1.060, Python 1.067) over 552 pages | `make test` (`comp_ratio`) |
+| Compressed size over the corpus | at most 1.25 times `LZ4_compress_default` | 1.080 (ELF 1.085, Python 1.086) over 552 pages, alone and back to back | `make test` (`comp_ratio`) |
+| Compressor rate, every corpus page | 8 input bytes per cycle, 512 cycles plus a fixed depth of 56 | alone: median 535, worst 564 cycles from first line to result; back to back: median 533, worst 562 from result to result | `make test` (`comp_ratio`) |
 | Fuzzed streams | 200,000, no hang, no write outside a buffer, no data after an error, at least 99.9% agreement with `LZ4_decompress_safe` | 200,000 with 0 hangs, 0 failures, 99.962% agreement (66 zero-offset streams) | `make fuzz` |
 | Fuzzed streams, CI subset | as above | 40,000 with 0 failures, 99.948% agreement | `make test` (`decomp_fuzz_subset`) |
 | Protocol models | complete with no error | both complete with no error, in seconds | `make model` |
