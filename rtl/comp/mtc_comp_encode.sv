@@ -185,11 +185,11 @@ module mtc_comp_encode
     emit_load_fields.match_ext = b_match_ext_q;
     emit_load_fields.match_rest = b_match_excess_q + 8'(b_match_ext_q);
     emit_load_fields.offset = b_offset_q;
-    emit_load_fields.tail_skip = !b_head_q;
     if (!b_head_q) emit_load_fields.head = '0;
     else if (b_lit_long_q) emit_load_fields.head = b_lit_ext_q + ExtW'(2);
     else emit_load_fields.head = ExtW'(1);
     emit_load_fields.head_lit = b_literals_q + TotalW'(emit_load_fields.head);
+    emit_load_fields.tail_base = b_head_q ? emit_load_fields.head_lit : TotalW'(-2);
     offset_bytes = (b_head_q && !b_last_q) ? ExtW'(2) : ExtW'(0);
     length_bytes = (b_tail_q && b_match_long_q) ? b_match_ext_q + ExtW'(1) : ExtW'(0);
     emit_load_total = emit_load_fields.head_lit + TotalW'(offset_bytes) + TotalW'(length_bytes);
@@ -236,7 +236,7 @@ module mtc_comp_encode
     chunk_o.count = lane_count_q;
     for (int lane = 0; lane < SpanBytes; lane++) begin
       place = {lane_sent_q, 4'(lane)};
-      trail = place - lane_fields_q.head_lit + (lane_fields_q.tail_skip ? TotalW'(2) : TotalW'(0));
+      trail = place - lane_fields_q.tail_base;
       if (place == '0) head_byte = lane_fields_q.token;
       else if (place <= TotalW'(lane_fields_q.lit_ext)) head_byte = 8'hff;
       else head_byte = lane_fields_q.lit_rest;

@@ -85,7 +85,6 @@ module mtc_comp_match
   logic [ScheduleW-1:0] schedule_q;
   logic [ScheduleW-1:0] lag;
   logic                 crowded_q;
-  logic                 stalled_q;
 
   // Seek on the head word and the one after it
   localparam int unsigned SeekLanes = 2 * WordBytes;
@@ -324,17 +323,14 @@ module mtc_comp_match
     if (!rst_ni) begin
       schedule_q <= '0;
       crowded_q  <= 1'b0;
-      stalled_q  <= 1'b0;
     end else if (abort_i || start_i) begin
       schedule_q <= '0;
       crowded_q  <= 1'b0;
-      stalled_q  <= 1'b0;
     end else begin
       if (slot_write_i || (written_q == WordCountW'(PageWords) && schedule_q != '1)) begin
         schedule_q <= schedule_q + 1'b1;
       end
       crowded_q <= (lag >= ScheduleW'(LagLimit)) || (backlog_i >= SeqCountW'(BacklogLimit));
-      if (state_q != MatchIdle && !seq_ready_i) stalled_q <= 1'b1;
     end
   end
 
@@ -423,9 +419,9 @@ module mtc_comp_match
 
   // Checks
   `MTC_ASSERT_INIT(window_covers_lag, LagLimit + LagOvershoot + ScanDepth < WindowSlots)
-  `MTC_ASSERT(lag_bounded,
-              state_q != MatchIdle && !stalled_q |-> lag <= ScheduleW'(LagLimit + LagOvershoot),
+  `MTC_ASSERT(lag_bounded, state_q != MatchIdle |-> lag <= ScheduleW'(LagLimit + LagOvershoot),
               clk_i, rst_ni)
+  `MTC_ASSERT(queue_has_room, state_q != MatchIdle |-> seq_ready_i, clk_i, rst_ni)
   `MTC_ASSERT(retire_behind_schedule, state_q != MatchIdle |-> ScheduleW'(retire_o) <= schedule_q,
               clk_i, rst_ni)
   `MTC_ASSERT(slot_in_order, slot_write_i |-> {1'b0, slot_word_i} == written_q, clk_i, rst_ni)

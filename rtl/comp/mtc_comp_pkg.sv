@@ -84,9 +84,9 @@ package mtc_comp_pkg;
     logic [ExtW-1:0]   match_ext;
     logic [7:0]        match_rest;
     logic [PosW-1:0]   offset;
-    logic              tail_skip;
     logic [ExtW-1:0]   head;
     logic [TotalW-1:0] head_lit;
+    logic [TotalW-1:0] tail_base;
   } seq_fields_t;
 
   // Up to sixteen stream bytes, byte 0 first
