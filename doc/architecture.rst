@@ -140,9 +140,10 @@ Compressor
 
 A page enters the compressor as 64 lines, one a cycle, into one half of a
 double page buffer while the previous page is compressed from the other half.
-The scan starts with the first line and follows the load. Every later stage
-runs at least as fast as the scan, so a page takes 512 scan cycles plus a
-fixed pipeline depth, alone or back to back.
+The scan starts with the first line and follows the load. We keep every later
+stage at least as fast as the scan, so a page takes 512 scan cycles plus a
+fixed pipeline depth, alone or back to back, with one exception described
+under the cycle bound.
 
 .. list-table:: Compressor stages
    :header-rows: 1
@@ -197,8 +198,7 @@ extends at 16 bytes a cycle, which also gains on the scan. The limits are
 registered, so the lag can pass 26 by at most 2 words. With 3 words between
 issue and slot write, at most 31 of the 32 window slots are ever live, so the
 window never holds the scan. Dropping hits costs compression on dense pages
-only. Over the corpus the compressed size is 1.080 times that of
-``LZ4_compress_default``.
+only.
 
 A match that is still running after its first compare is at least 20 bytes
 long, so its token is known at that point. The finder sends a head record
@@ -213,10 +213,10 @@ into the other half, so a slow far port never holds the encoder.
 Cycle bound
 ~~~~~~~~~~~
 
-A page takes at most 568 cycles from its first line to its result, and back
-to back at most 568 cycles from one result to the next. The bound is 512
-scan cycles plus the depth below, and ``comp_ratio`` checks it on every page
-of the corpus.
+The cycle bound of a page is 568 cycles from its first line to its result,
+and back to back 568 cycles from one result to the next. It is 512 scan
+cycles plus the depth below, and ``comp_ratio`` checks it on every page of
+the corpus.
 
 .. list-table:: Pipeline depth of the cycle bound
    :header-rows: 1
@@ -243,8 +243,9 @@ of the corpus.
 The bound assumes that a record takes one encoder cycle. Literals are packed
 only when the match that ends their run has been found, at 16 bytes a cycle,
 so a long literal run that ends late in the page is still being packed after
-the scan. A page of 3,500 random bytes followed by a repeating tail takes up
-to 689 cycles (``comp_synthetic_rate``).
+the scan and can take the page past the bound. No corpus page goes past it,
+but some corner pages of ``comp_synthetic_rate`` do, as the known issues
+record.
 
 Protocol models
 ---------------
