@@ -1,5 +1,5 @@
 // Greedy match finder of the compressor. It walks the window slots written by the
-// scanner sixteen positions a cycle, takes the earliest verified hit, and extends that
+// scanner up to sixteen positions a cycle, takes the earliest verified hit, and extends that
 // match sixteen bytes a cycle by comparing the source, read through the wide page buffer
 // port, with the window bytes. The seek from every possible match end is prepared beside
 // the compare, so the next match can start in the cycle the current one stops. When the
@@ -86,55 +86,57 @@ module mtc_comp_match
   logic [ScheduleW-1:0] lag;
   logic                 crowded_q;
 
-  // Seek on the head word and the one after it
-  localparam int unsigned SeekLanes = 2 * WordBytes;
-  localparam int unsigned SeekLaneW = $clog2(SeekLanes);
-
+  // Seek on the head word. A miss skips the next word as well when that word has no
+  // usable hit, so the seek covers sixteen positions a cycle while keeping the priority
+  // pick to one word on the path to the page buffer address.
   logic [     WordW-1:0]           head_word;
   logic [WordCountW-1:0]           head_next;
-  logic [ SeekLanes-1:0]           head_hit;
-  logic [ SeekLanes-1:0][PosW-1:0] head_after_key;
+  logic [ WordBytes-1:0]           head_hit;
+  logic [ WordBytes-1:0][PosW-1:0] head_after_key;
+  logic [ WordBytes-1:0]           next_hit;
+  logic                            next_found;
   logic                            head_known;
   logic                            head_ready;
   logic                            page_done;
   logic                            found;
-  logic [ SeekLaneW-1:0]           found_lane;
+  logic [           2:0]           found_lane;
   logic [      PosW-1:0]           found_pos;
   logic [      PosW-1:0]           found_after_key;
 
-  assign head_word = cur_q[PosW-1:3];
-  assign head_next = WordCountW'(head_word) + 1'b1;
-  assign head_hit = {slots_q[head_next[SlotW-1:0]].hit, slots_q[head_word[SlotW-1:0]].hit};
-  assign head_after_key = {
-    slots_q[head_next[SlotW-1:0]].after_key, slots_q[head_word[SlotW-1:0]].after_key
-  };
-  assign head_known = (written_q > head_next) || (written_q == WordCountW'(PageWords));
-  assign page_done = (cur_q > PosCountW'(LastMatchStart));
+  assign head_word      = cur_q[PosW-1:3];
+  assign head_next      = WordCountW'(head_word) + 1'b1;
+  assign head_hit       = slots_q[head_word[SlotW-1:0]].hit;
+  assign head_after_key = slots_q[head_word[SlotW-1:0]].after_key;
+  assign next_hit       = slots_q[head_next[SlotW-1:0]].hit;
+  assign head_known     = (written_q > head_next) || (written_q == WordCountW'(PageWords));
+  assign page_done      = (cur_q > PosCountW'(LastMatchStart));
 
   always_comb begin
-    logic [PosCountW-1:0] position;
     found      = 1'b0;
     found_lane = '0;
-    for (int lane = SeekLanes - 1; lane >= 0; lane--) begin
-      position = {1'b0, head_word, 3'd0} + PosCountW'(lane);
-      if (head_hit[lane] && !crowded_q && (SeekLaneW'(lane) >= {1'b0, cur_q[2:0]}) &&
-          (position <= PosCountW'(LastMatchStart))) begin
+    for (int lane = WordBytes - 1; lane >= 0; lane--) begin
+      if (head_hit[lane] && !crowded_q && (3'(lane) >= cur_q[2:0]) &&
+          ({head_word, 3'(lane)} <= PosW'(LastMatchStart))) begin
         found      = 1'b1;
-        found_lane = SeekLaneW'(lane);
+        found_lane = 3'(lane);
       end
     end
-    found_pos       = {head_word, 3'd0} + PosW'(found_lane);
+    found_pos       = {head_word, found_lane};
     found_after_key = head_after_key[found_lane];
+
+    next_found = 1'b0;
+    for (int lane = 0; lane < WordBytes; lane++) begin
+      if (next_hit[lane] && !crowded_q &&
+          ({head_next, 3'(lane)} <= PosCountW'(LastMatchStart))) begin
+        next_found = 1'b1;
+      end
+    end
   end
 
   // The first compare of a found match reads the slot after the key and the one after it
-  always_comb begin
-    logic [WordCountW-1:0] compare_word;
-    if (found_lane < SeekLaneW'(WordBytes - MinMatch)) compare_word = WordCountW'(head_word);
-    else if (found_lane < SeekLaneW'(SeekLanes - MinMatch)) compare_word = head_next;
-    else compare_word = head_next + 1'b1;
-    head_ready = head_known && (!found || compare_ready(written_q, compare_word));
-  end
+  assign head_ready = head_known && (!found || compare_ready(
+      written_q, (found_lane < 3'(WordBytes - MinMatch)) ? WordCountW'(head_word) : head_next
+  ));
 
   assign seek_go   = (state_q == MatchSeek) && seq_ready_i && (page_done || head_ready);
   assign extend_go = (state_q == MatchExtend) && seq_ready_i;
@@ -376,7 +378,7 @@ module mtc_comp_match
           issue_pos_q  <= {1'b0, found_pos} + PosCountW'(MinMatch + Step);
           issue_src_q  <= found_after_key + PosW'(Step);
         end else begin
-          cur_q <= {head_next + 1'b1, 3'd0};
+          cur_q <= next_found ? {head_next, 3'd0} : {head_next + 1'b1, 3'd0};
         end
       end
 
