@@ -159,8 +159,8 @@ under the cycle bound.
        the latest insert, and the other candidates are dropped.
    * - Match finder
      - ``mtc_comp_match``
-     - 16 positions of seek or 16 bytes of match extension, from a window of
-       the last 32 scanned words
+     - up to 16 positions of seek or 16 bytes of match extension, from a
+       window of the last 32 scanned words
    * - Encoder
      - ``mtc_comp_encode``
      - 16 bytes of LZ4 stream from one sequence record
@@ -179,9 +179,12 @@ idle for the tail of the match finder and the encoder, about a dozen cycles,
 so only a long run of pages that end early (zero or incompressible pages) can
 reach that limit, and the next page then waits at most 256 cycles.
 
-The match finder takes the earliest verified hit in a 16-position seek and
-extends it 16 bytes a cycle, comparing the source read from the page buffer
-with the window. The seek from every possible match end is prepared beside
+The match finder takes the earliest verified hit of the word at its position
+and extends it 16 bytes a cycle, comparing the source read from the page
+buffer with the window. A seek that finds no hit skips the next word as well
+when that word has none either, so the seek covers up to 16 positions a
+cycle while its priority pick, which feeds the page buffer address, spans
+one word. The seek from every possible match end is prepared beside
 the compare, so the next match can start in the cycle the current one stops.
 
 Rate limit
@@ -246,6 +249,49 @@ so a long literal run that ends late in the page is still being packed after
 the scan and can take the page past the bound. No corpus page goes past it,
 but some corner pages of ``comp_synthetic_rate`` do, as the known issues
 record.
+
+Decoder pipeline
+----------------
+
+The parser reads tokens from a 128-byte window of the stream and pushes up
+to three sequences a cycle into a 16-entry queue. A sequence whose literal
+or match length has a single extension byte costs no extra cycle, because
+the byte sits in the window next to its token or offset. Longer extension
+runs are summed eight bytes a cycle in their own states.
+
+A long literal run can end far beyond the window, so its offset is read only
+once the stream has arrived that far. While the parser waits for it, the
+literals go into the queue as a sequence of their own (no match), and the
+match follows later as a sequence with no literals. The executor therefore
+plans a beat only when both 32-byte words of its literal window have arrived,
+or the whole stream has. Every check of the literal run (page end, stored
+length and end rules) is made before the literals are sent.
+
+The executor turns sequences into 16-byte output beats in three stages:
+
+1. Plan. The current sequence fills the beat, and while each one ends inside
+   the beat, up to two more from the queue head take the rest. Merged
+   literals must lie in the 64-byte literal window of the beat. Each
+   sequence's share is registered as a span (literal range, match range and
+   offset capped at 16).
+2. Select. The literal window and one page-buffer read per sequence are
+   issued, and each byte is named as a literal, a byte of its sequence's
+   read port or an earlier byte of the same beat. Four rounds of pointer
+   jumping replace every in-beat source by the select of the byte it points
+   to, which resolves the 15-hop chain of an offset-1 match.
+3. Assemble. The bytes are gathered from the literal data and the ports into
+   the 128-byte history, and whole words go on into the page buffer.
+
+For example, take a beat whose current sequence has two literals and a
+four-byte match at offset 1, followed by two zero-literal four-byte matches
+at offset 1. The select stage first names bytes 2 to 13 as copies of the
+byte before them, and after pointer jumping all of them select literal
+byte 1. Without the
+select stage a merged match could only copy bytes from before the beat, so
+such streams ran at one sequence a cycle.
+
+A beat never starts more than 112 bytes past the oldest line not yet sent,
+so the history always holds every byte a later beat reads from the flops.
 
 Protocol models
 ---------------

@@ -4,6 +4,7 @@ rtl/common/mtc_secded_pkg.sv
 rtl/common/mtc_fifo.sv
 rtl/common/mtc_rst_sync.sv
 rtl/common/mtc_ram_1r1w.sv
+rtl/common/mtc_ram_1r1w_mask.sv
 rtl/common/mtc_ram_sp.sv
 rtl/common/mtc_crc32.sv
 rtl/common/mtc_secded_enc.sv
@@ -35,6 +36,7 @@ rtl/decomp/mtc_decomp_pkg.sv
 rtl/decomp/mtc_decomp_stream.sv
 rtl/decomp/mtc_decomp_parser.sv
 rtl/decomp/mtc_decomp_seq_queue.sv
+rtl/decomp/mtc_decomp_select.sv
 rtl/decomp/mtc_decomp_exec.sv
 rtl/decomp/mtc_decomp.sv
 rtl/alloc/mtc_alloc_layout.sv
