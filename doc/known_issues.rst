@@ -66,6 +66,11 @@ Open weaknesses
      - Three rows of the mutant table (22, 27, 28) survive their tests.
        Each is a gap in a bench, described in ``dv/mutants_open.txt``. Two
        more are waived as equivalent in use and one is proved equivalent.
+   * - Compressor drops
+     - The match finder drops hits while it trails the scan, which costs
+       compression on dense pages. Over the corpus 24 pages that
+       ``LZ4_compress_default`` fits in 7 sectors stay NEAR as incompressible
+       (``make test``, ``comp_ratio``).
    * - Top-level fuzzing
      - Corruption at the top level is directed: 64 malformed stored streams
        (``top_far_malformed``), far-tier bit flips and SLVERR in flight
