@@ -115,7 +115,6 @@ module mtc_comp_scan
         end
       end
 
-
       unique case (state_q)
         ScanClear: begin
           clear_index_q <= clear_index_q + 1'b1;
