@@ -71,6 +71,16 @@ Open weaknesses
        compression on dense pages. Over the corpus 24 pages that
        ``LZ4_compress_default`` fits in 7 sectors stay NEAR as incompressible
        (``make test``, ``comp_ratio``).
+   * - Compressor timing
+     - A run of ``mtc_comp`` alone outside the make targets (Yosys and ABC at
+       the slow corner, global placement and ``repair_design`` in OpenROAD,
+       no timing repair) failed 2,500 ps by up to 3.7 ns. Every worst path
+       runs from a window slot select of the match finder through the hit
+       pick to the read address of the page buffer macros, with long buffer
+       chains on the slot select. That run had a two-word priority pick. The
+       pick now spans one word, which shortens the path, but this has not
+       been timed again and the path must be pipelined or the slot select
+       registered before sign-off.
    * - Top-level fuzzing
      - Corruption at the top level is directed: 64 malformed stored streams
        (``top_far_malformed``), far-tier bit flips and SLVERR in flight
@@ -124,9 +134,10 @@ Not run
    * - ``make synth``
      - Started on the whole block with the stock flow, it had not finished
        technology mapping when the session ended, so there is no timing
-       figure for the whole block. Unit runs of the compressor and an
-       estimate of the decoder outside the make targets gave no failing path
-       at 2,500 ps before placement, but they are not a sign-off figure.
+       figure for the whole block. An estimate of the decoder outside the
+       make targets gave no failing path at 2,500 ps before placement, and
+       the compressor's own run is under the open weaknesses. Neither is a
+       sign-off figure.
    * - Gate-level simulation
      - The synthesized netlist has not been simulated from unknown values in
        Icarus.
