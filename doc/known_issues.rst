@@ -15,11 +15,6 @@ Missed targets
 
    * - Item
      - Reason and best figure
-   * - Compressor rate
-     - A page alone takes a median of 554 cycles from its first line to its
-       result (maximum 950 on dense pages with about one match per cycle),
-       against 512 at 8 input bytes per cycle. Back to back, about 640 cycles
-       a page (``comp_ratio``).
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 593 cycles (``make test``, ``top_perf_far_latency``). No target
@@ -64,6 +59,13 @@ Failing tests
        which bytes the cap counts or how background traffic is told apart at
        the ports, so either that rule is added or the design caps both ports
        together.
+   * - ``comp_synthetic_rate``
+     - Literals are packed only once the match that ends their run has been
+       found, at 16 bytes a cycle, so a long literal run that ends late in
+       the page is still being packed after the scan. Pages of 3,500 to 3,552
+       random bytes before a repeating tail take up to 689 cycles against the
+       bound of 568. Every corpus page meets the bound (``make test``,
+       ``comp_ratio``: worst 564 cycles alone, 562 back to back).
 
 Failing timing paths
 --------------------
@@ -112,6 +114,21 @@ Open weaknesses
        old far slot as held until its unlock is sent, although the slot is
        freed a few steps earlier. A slot handed out again in between would
        fail the check without any fault. No run has shown it.
+   * - Compressor drops
+     - The match finder drops hits while it trails the scan, which costs
+       compression on dense pages. Over the corpus 24 pages that
+       ``LZ4_compress_default`` fits in 7 sectors stay NEAR as incompressible
+       (``make test``, ``comp_ratio``).
+   * - Compressor timing
+     - A run of ``mtc_comp`` alone outside the make targets (Yosys and ABC at
+       the slow corner, global placement and ``repair_design`` in OpenROAD,
+       no timing repair) failed 2,500 ps by up to 3.7 ns. Every worst path
+       runs from a window slot select of the match finder through the hit
+       pick to the read address of the page buffer macros, with long buffer
+       chains on the slot select. That run had a two-word priority pick. The
+       pick now spans one word, which shortens the path, but this has not
+       been timed again and the path must be pipelined or the slot select
+       registered before sign-off.
    * - Top-level fuzzing
      - Corruption at the top level is directed: 64 malformed stored streams
        (``top_far_malformed``), far-tier bit flips and SLVERR in flight
