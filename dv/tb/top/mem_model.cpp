@@ -259,6 +259,7 @@ void MemModel::drive() {
           if (fault->flip_bit2 < beat_ * 8) data[fault->flip_bit2 / 8] ^= uint8_t(1u << (fault->flip_bit2 % 8));
         }
       }
+      if (on_read_beat) on_read_beat(txn.id, beat_addr, txn.beat == txn.len, data, resp);
       memcpy(port_.rdata, data.data(), beat_);
       *port_.rid = txn.id;
       *port_.rresp = uint8_t(resp);

@@ -61,6 +61,9 @@ class MemModel {
   std::function<void(uint8_t id, uint64_t addr, uint64_t cycle_ar)> on_first_r;
   std::function<void(uint8_t id, uint64_t addr, unsigned len)> on_last_r;
   std::function<void(uint64_t addr, unsigned resp)> on_write_done;
+  // Sees every read beat once, after the fault list, and may change its data or response
+  std::function<void(uint8_t id, uint64_t beat_addr, bool last, std::vector<uint8_t>& data, unsigned& resp)>
+      on_read_beat;
 
   // Backdoor, any byte range
   void poke(uint64_t addr, const uint8_t* data, size_t bytes);
