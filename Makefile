@@ -37,6 +37,25 @@ test: $(addprefix bench-,$(BENCHES))
 model:
 	$(MAKE) -C model
 
+# Long random corruption run outside CI, one log per seed
+SOAK_SEEDS ?= 20
+SOAK_FIRST ?= 100
+SOAK_ROUNDS ?= 200
+.PHONY: soak
+soak: bench-top
+	mkdir -p $(BUILD)/soak
+	@failed=0; \
+	for seed in $$(seq $(SOAK_FIRST) $$(($(SOAK_FIRST) + $(SOAK_SEEDS) - 1))); do \
+	  log=$(BUILD)/soak/corrupt_random_$$seed.log; \
+	  if $(BUILD)/top/Vmtc_top +test=corrupt_random +seed=$$seed +rounds=$(SOAK_ROUNDS) \
+	      +verilator+rand+reset+2 > $$log 2>&1; then \
+	    echo "PASS seed $$seed"; \
+	  else \
+	    echo "FAIL seed $$seed: $$(grep -m1 '^FAIL' $$log)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "soak: $$failed of $(SOAK_SEEDS) seeds failed"; test $$failed -eq 0
+
 clean:
 	rm -rf $(BUILD)
 

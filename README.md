@@ -83,7 +83,9 @@ equivalence proof of a mutant. `make mutants` applies each row of
 `dv/mutants.tsv` to a copy of the RTL and runs its test. Outside CI:
 `make coverage` (the benches rebuilt with line coverage, reporting the RTL's
 line and branch figures), `make model` (rumur), `make fuzz` (the full 200,000-stream decoder fuzz),
-`make synth` and `make pnr` (the OpenROAD flow).
+`make synth` and `make pnr` (the OpenROAD flow). `make soak` runs the random
+corruption test on `SOAK_SEEDS` seeds from `SOAK_FIRST`, each for
+`SOAK_ROUNDS` rounds of traffic.
 
 The testbench needs Verilator 5, liblz4 and zlib (Debian packages
 `liblz4-dev` and `zlib1g-dev`). The models need the Debian package `rumur`.
