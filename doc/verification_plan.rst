@@ -60,6 +60,31 @@ The reference model checks these in every top-level test:
 * Responses of one ID come back in order, and R beats of different reads are
   never interleaved.
 
+Random corruption
+-----------------
+
+``corrupt_random`` runs host traffic over NEAR, ZERO and FAR pages with the
+sweep on while the testbench corrupts what the block must not trust. It
+damages metadata entries in the table (one or two bit flips, or a valid
+codeword whose fields fail the fill checks), flips bits in fill beats, fails
+whole fills with SLVERR, damages far beats of stored streams (a bit flip, or
+SLVERR in mid-burst or on the last beat, on every read or on the first only),
+and answers SLVERR to some host reads of frames and to the first line of some
+demotion reads. Each kind of corruption is given pages of its own, so every
+poisoned beat and every log entry can be traced to exactly one cause.
+
+A damaged entry may never be read, so a report is accepted only for damage
+that a fill beat carried, and at most once per damage. Damage placed before
+the block starts must be reported once its page is filled. At the end we stop
+the sweep, flush the cache, and force every damaged entry still in the table
+through a fill of its own, which must report it exactly once. The pages with
+damaged streams are then read alone, and each must end within 1,200 cycles of
+AR and have exactly one stream error logged. Every counter must equal the
+number of log entries of its codes, the log must not overflow, no job may
+reach its watchdog, and every page with a logged stream or entry error must be
+QUARANTINED in the table. ``make soak`` runs the same test on many seeds for
+longer.
+
 Cover points
 ------------
 
@@ -135,6 +160,10 @@ models.
      - every page reads back, no frame or slot is handed out twice
    * - a full near tier, host reads of many FAR pages and a write to a FAR page
      - reads are served, the write completes once demotion frees a frame
+   * - eight reads of one NEAR, FAR or ZERO page waiting on a fill that brings a double-bit entry error
+     - every beat poisoned, the write answers SLVERR, no far read, one log entry with its syndrome and one count per page
+   * - far pages stored as nothing but minimum sequences, at offsets 1 to 15 and at offset 1 throughout, read with a metadata miss at 60 cycles of near and far latency
+     - the last line within 1,200 cycles of AR, with the data liblz4 decodes
 
 Targets
 -------
