@@ -74,17 +74,26 @@ Open weaknesses
        Each is a gap in a bench, described in ``dv/mutants_open.txt``. Two
        more are waived as equivalent in use and one is proved equivalent.
    * - Top-level fuzzing
-     - Corruption at the top level is directed: 64 malformed stored streams
-       (``top_far_malformed``), far-tier bit flips and SLVERR in flight
-       (``top_far_bitflip``, ``top_far_slverr_last``) and damaged entries
-       (``top_meta_*``). No random test yet mixes entry and beat corruption
-       in flight with host traffic.
+     - ``top_corrupt_random`` mixes entry, fill, far-beat and near-read
+       corruption with host traffic and the sweep on four seeds, and
+       ``make soak`` runs it longer. It injects no SLVERR on write responses
+       of either tier, because the model cannot yet follow the lines of a
+       multi-line write that did land.
+   * - Host near SLVERR reports
+     - The specification does not say whether a host read with several
+       failed lines gives one ``ErrHostNearSlverr`` report or one per line.
+       The design gives one per read (12 reports for 14 failed lines on seed
+       1 of ``top_corrupt_random``), and the test accepts anything from one
+       per read to one per failed line.
    * - Decoder worst case
      - A second or third sequence merged into one beat cannot copy from bytes
        produced in that beat, so offset-1 streams run at one sequence a
        cycle. The worst stream seen (1,021 four-byte matches at offset 1)
        ends 1,032 cycles after its start, so the 1,200-cycle bound holds only
-       while the far latency stays under about 150 cycles.
+       while the far latency stays under about 150 cycles. Read with a
+       metadata miss at 60 cycles of near and far latency, its last line
+       returns 1,169 cycles after AR, 31 cycles inside the bound, and the same
+       stream with offsets 1 to 15 takes 761 (``top_worst_streams``).
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
