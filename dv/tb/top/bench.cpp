@@ -490,7 +490,12 @@ void Bench::audit(bool flush) {
   unsigned counts[4] = {};
   bool owners_known = true;
   for (uint64_t page = 0; page < l.page_count; page++) {
-    SecdedResult decoded = secded_decode(read_raw_entry(page));
+    Entry128 raw = read_raw_entry(page);
+    if (injected_entry && injected_entry(page, raw)) {
+      owners_known = false;
+      continue;
+    }
+    SecdedResult decoded = secded_decode(raw);
     bool risky = model.known(page) && (model.page(page).may_error || model.page(page).quarantined_since != ~0ULL);
     if (decoded.kind != SecdedResult::kClean) {
       TB_CHECK(risky, "audit: page %#llx entry has syndrome %#x", (unsigned long long)page, decoded.syndrome);

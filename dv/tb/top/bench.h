@@ -42,6 +42,8 @@ class Bench {
   bool host_frozen = false;  // set while a failing test reads the error log
   bool strict_reset = false;  // check outputs in the cycle reset is asserted, before any clock edge
   bool check_bitmap = false;  // the audit also compares the allocation bitmap with the table
+  // The audit leaves alone an entry that still holds damage a test placed in the table
+  std::function<bool(uint64_t page, const Entry128& entry)> injected_entry;
 
   void step();
   void run(uint64_t cycles);

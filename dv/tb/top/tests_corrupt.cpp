@@ -342,6 +342,11 @@ void CorruptionRun::attach() {
   bench.near.on_aw = [this](uint8_t id, uint64_t addr, unsigned) { near_open[addr] = {id, bench.cycle}; };
   bench.near.on_last_r = [this](uint8_t, uint64_t addr, unsigned) { near_open.erase(addr); };
   bench.near.on_write_done = [this](uint64_t addr, unsigned) { near_open.erase(addr); };
+  bench.injected_entry = [this](uint64_t page, const Entry128& entry) {
+    for (auto& damage : damages)
+      if (damage.stored && damage.page == page && same_entry(entry, damage.bytes)) return true;
+    return false;
+  };
   bench.far.on_read_beat = [this](uint8_t, uint64_t addr, bool, std::vector<uint8_t>& data, unsigned& resp) {
     far_beat(addr, data, resp);
   };
