@@ -15,14 +15,6 @@ Missed targets
 
    * - Item
      - Reason and best figure
-   * - Far-page latency with a metadata miss (``top_perf_far_latency``)
-     - The last line of an ``LZ4_compress_default`` page returns its first
-       beat at most 437 cycles after AR (median 419) with a metadata miss,
-       against 420. With a hit it is at most 413 (median 353), within the
-       target. The miss pays about 70 cycles for the fill before the job
-       starts, and the decoder takes up to 343 cycles from the first far beat
-       to the last line (``make test``, ``decomp_latency`` and
-       ``top_perf_far_latency``).
    * - Compressor rate
      - A page alone takes a median of 554 cycles from its first line to its
        result (maximum 950 on dense pages with about one match per cycle),
@@ -30,7 +22,8 @@ Missed targets
        a page (``comp_ratio``).
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
-       most 717 cycles (``top_perf_far_latency``). No target is set for it.
+       most 593 cycles (``make test``, ``top_perf_far_latency``). No target
+       is set for it.
    * - Coverage
      - No coverage figure has been measured. ``make coverage`` exists, but
        the line-coverage build of the top-level bench did not finish
@@ -46,8 +39,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_perf_far_latency``
-     - The metadata-miss case above.
    * - ``top_save_restore_live``
      - Flush, allocator save, reset and restore with live pages work (every
        page reads back, free frames match, demotions follow with no
@@ -59,6 +50,31 @@ Failing tests
        that pages own, while the allocator section now also sets the bits of
        slots waiting in the prefetch. The audit has to move after a save or
        learn the prefetch rule.
+   * - ``top_race_sweep_demand_s1`` to ``_s3``
+     - Host reads of referenced FAR pages while the sweep promotes the same
+       pages fire the ``StartStable`` assertions of the decoder and of the
+       migration engine's stream control together, between 1,200 and 2,100
+       cycles into the run. In the traced case (seed 1) all four far IDs had
+       streams in flight. It happens on every seed tried, also with no host
+       writes (``+write_percent=0``).
+   * - ``top_alloc_shared_slot_back_to_back``
+     - Two FAR entries name one far slot and are read one after the other. The
+       second promotion starts while the first one's slot is still on its way
+       back, and the ``SlotHeldOnce`` assertion of the migration engine fires
+       instead of the allocator logging ``ErrAllocDoubleFree``. A damaged table
+       is untrusted input, so this must end as a logged fault. With 3,000 idle
+       cycles between the reads the double free is logged and dropped as
+       specified (``top_alloc_ring_faults``).
+   * - ``top_bw_cap_slow``, ``top_bw_cap_fast``
+     - The tests count every near and far burst of a background job at its
+       address handshake, and expect at most ``BW_BYTES`` plus ``BW_BURST``
+       bytes in any 1,024 cycles. At 1,024 and 8,192 bytes a window held
+       19,584 bytes (12,288 near, 7,296 far) against 9,216, and at 8,192 and
+       8,192 it held 21,184 (12,288 near, 8,896 far) against 16,384. Each port
+       alone stays within the bound. The interface specification does not say
+       which bytes the cap counts or how background traffic is told apart at
+       the ports, so either that rule is added or the design caps both ports
+       together.
 
 Open weaknesses
 ---------------
@@ -70,7 +86,7 @@ Open weaknesses
    * - Item
      - Reason
    * - Mutants not killed
-     - Five rows of the mutant table (1, 10, 22, 27, 28) survive their tests.
+     - Three rows of the mutant table (22, 27, 28) survive their tests.
        Each is a gap in a bench, described in ``dv/mutants_open.txt``. Two
        more are waived as equivalent in use and one is proved equivalent.
    * - Top-level fuzzing
@@ -85,15 +101,22 @@ Open weaknesses
        The design gives one per read (12 reports for 14 failed lines on seed
        1 of ``top_corrupt_random``), and the test accepts anything from one
        per read to one per failed line.
+   * - Far-page latency margin
+     - The last line of an ``LZ4_compress_default`` page returns its first
+       beat at most 413 cycles after AR with a metadata miss (median 409)
+       and 344 with a hit, against 420. The miss spends 66 cycles to the
+       fill, 8 to the far AR, 61 to the first far beat, up to 276 decoding
+       and 2 to R (``make test``, ``top_perf_far_latency``). The same test
+       run with 23 pages of each class instead of 16 (``+pages=23``) reaches
+       416, so the margin is a few cycles. The decoder needs 256 cycles at 16 bytes a
+       cycle, and took at most 277 from the first beat to the last line over
+       504 corpus pages (``decomp_latency``).
    * - Decoder worst case
-     - A second or third sequence merged into one beat cannot copy from bytes
-       produced in that beat, so offset-1 streams run at one sequence a
-       cycle. The worst stream seen (1,021 four-byte matches at offset 1)
-       ends 1,032 cycles after its start, so the 1,200-cycle bound holds only
-       while the far latency stays under about 150 cycles. Read with a
-       metadata miss at 60 cycles of near and far latency, its last line
-       returns 1,169 cycles after AR, 31 cycles inside the bound, and the same
-       stream with offsets 1 to 15 takes 761 (``top_worst_streams``).
+     - The slowest legal streams (zero-literal four-byte matches at offsets
+       1 to 15, and at offset 1 throughout) end 355 cycles after their first
+       beat in the decoder bench, within the 990 cycles the decoder keeps of
+       the 1,200-cycle bound (``make test``, ``decomp_worst``). The top-level
+       figure with a metadata miss has not been measured yet.
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
@@ -102,13 +125,10 @@ Open weaknesses
      - The tracker's waiters share one backstop timer and re-issue between
        one and two ``RETRY_BACKSTOP`` periods after they start waiting.
    * - Host write buffer area
-     - The write buffer is 64 byte-lane RAMs of 64 by 9 bits, kept in flops,
-       because the RAM wrapper has no write mask. A masked wrapper would map
-       it onto the register-file macros.
-   * - Reset gating
-     - The host port gates its valid and ready outputs with ``rst_ni``
-       directly, so those outputs have a combinational path from the reset
-       input.
+     - The write buffer (64 lines of data and strobes, 36,864 bits) sits
+       on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
+       and ``host_ram`` checks that tiling against a reference array in
+       simulation. Its area and timing in the flow have not been measured.
    * - Formatting
      - Not every file has been run through Verible's formatter.
 
