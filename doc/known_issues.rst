@@ -98,8 +98,8 @@ Open weaknesses
    * - Host near SLVERR reports
      - The specification does not say whether a host read with several
        failed lines gives one ``ErrHostNearSlverr`` report or one per line.
-       The design gives one per read (12 reports for 14 failed lines on seed
-       1 of ``top_corrupt_random``), and the test accepts anything from one
+       The design gives one per read (6 reports for 10 failed lines on seed
+       2 of ``top_corrupt_random``), and the test accepts anything from one
        per read to one per failed line.
    * - Far-page latency margin
      - The last line of an ``LZ4_compress_default`` page returns its first
@@ -115,8 +115,10 @@ Open weaknesses
      - The slowest legal streams (zero-literal four-byte matches at offsets
        1 to 15, and at offset 1 throughout) end 355 cycles after their first
        beat in the decoder bench, within the 990 cycles the decoder keeps of
-       the 1,200-cycle bound (``make test``, ``decomp_worst``). The top-level
-       figure with a metadata miss has not been measured yet.
+       the 1,200-cycle bound (``make test``, ``decomp_worst``). Read at the
+       top level with a metadata miss at 60 cycles of near and far latency,
+       the last line of either stream returns 490 cycles after AR
+       (``top_worst_streams``).
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
