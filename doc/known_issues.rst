@@ -130,11 +130,17 @@ Open weaknesses
        been timed again and the path must be pipelined or the slot select
        registered before sign-off.
    * - Top-level fuzzing
-     - Corruption at the top level is directed: 64 malformed stored streams
-       (``top_far_malformed``), far-tier bit flips and SLVERR in flight
-       (``top_far_bitflip``, ``top_far_slverr_last``) and damaged entries
-       (``top_meta_*``). No random test yet mixes entry and beat corruption
-       in flight with host traffic.
+     - ``top_corrupt_random`` mixes entry, fill, far-beat and near-read
+       corruption with host traffic and the sweep on four seeds, and
+       ``make soak`` runs it longer. It injects no SLVERR on write responses
+       of either tier, because the model cannot yet follow the lines of a
+       multi-line write that did land.
+   * - Host near SLVERR reports
+     - The specification does not say whether a host read with several
+       failed lines gives one ``ErrHostNearSlverr`` report or one per line.
+       The design gives one per read (6 reports for 10 failed lines on seed
+       2 of ``top_corrupt_random``), and the test accepts anything from one
+       per read to one per failed line.
    * - Far-page latency margin
      - The last line of an ``LZ4_compress_default`` page returns its first
        beat at most 413 cycles after AR with a metadata miss (median 409)
@@ -149,8 +155,10 @@ Open weaknesses
      - The slowest legal streams (zero-literal four-byte matches at offsets
        1 to 15, and at offset 1 throughout) end 355 cycles after their first
        beat in the decoder bench, within the 990 cycles the decoder keeps of
-       the 1,200-cycle bound (``make test``, ``decomp_worst``). The top-level
-       figure with a metadata miss has not been measured yet.
+       the 1,200-cycle bound (``make test``, ``decomp_worst``). Read at the
+       top level with a metadata miss at 60 cycles of near and far latency,
+       the last line of either stream returns 490 cycles after AR
+       (``top_worst_streams``).
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
