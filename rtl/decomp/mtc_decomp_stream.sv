@@ -36,6 +36,45 @@ module mtc_decomp_stream
   localparam int unsigned TailBytes = 8;
   localparam int unsigned TailCountW = $clog2(TailBytes + 1);
   localparam int unsigned BeatCountW = StreamBeatW + 1;
+  localparam int unsigned BeatBits = 8 * BeatBytes;
+  localparam logic [CrcW-1:0] Poly = 32'hEDB8_8320;
+
+  // The full-beat folds are written as XOR matrices. Row j of a map marks the
+  // input bits that reach CRC bit j, so every bit is one balanced XOR tree.
+  // The 256-step shift chain of the bit-serial form does not meet timing.
+  typedef logic [CrcW-1:0][BeatBits-1:0] beat_map_t;
+  typedef logic [CrcW-1:0][CrcW-1:0] shift_map_t;
+
+  function automatic logic [CrcW-1:0] zero_step(input logic [CrcW-1:0] crc);
+    return crc[0] ? ((crc >> 1) ^ Poly) : (crc >> 1);
+  endfunction
+
+  // A one in data bit i, from a zero state, leaves the polynomial shifted by
+  // the zero bits after it
+  function automatic beat_map_t build_beat_map();
+    beat_map_t       map;
+    logic [CrcW-1:0] column;
+    column = Poly;
+    for (int i = BeatBits - 1; i >= 0; i--) begin
+      for (int j = 0; j < CrcW; j++) map[j][i] = column[j];
+      column = zero_step(column);
+    end
+    return map;
+  endfunction
+
+  function automatic shift_map_t build_shift_map();
+    shift_map_t      map;
+    logic [CrcW-1:0] column;
+    for (int i = 0; i < CrcW; i++) begin
+      column = CrcW'(1) << i;
+      for (int k = 0; k < BeatBits; k++) column = zero_step(column);
+      for (int j = 0; j < CrcW; j++) map[j][i] = column[j];
+    end
+    return map;
+  endfunction
+
+  localparam beat_map_t BeatMap = build_beat_map();
+  localparam shift_map_t ShiftMap = build_shift_map();
 
   typedef struct packed {
     logic [StreamLenW-1:0] length;
@@ -161,14 +200,9 @@ module mtc_decomp_stream
     if (beat_take) crc_data_q <= beat_i.data;
   end
 
-  mtc_crc32 #(
-      .Bytes(BeatBytes)
-  ) u_beat_crc (
-      .state_i(32'd0),
-      .data_i (crc_data_q),
-      .count_i(ByteCountW'(BeatBytes)),
-      .state_o(beat_crc)
-  );
+  for (genvar j = 0; j < CrcW; j++) begin : g_beat_crc
+    assign beat_crc[j] = ^(crc_data_q & BeatMap[j]);
+  end
 
   logic                  fold_valid_q;
   logic [StreamBufW-1:0] fold_buffer_q;
@@ -212,14 +246,9 @@ module mtc_decomp_stream
     assign setup_hit = setup_i.valid && (setup_i.buffer == StreamBufW'(b));
     assign fold_hit  = fold_valid_q && (fold_buffer_q == StreamBufW'(b));
 
-    mtc_crc32 #(
-        .Bytes(BeatBytes)
-    ) u_shift (
-        .state_i(state_q[b]),
-        .data_i ('0),
-        .count_i(ByteCountW'(BeatBytes)),
-        .state_o(state_shifted)
-    );
+    for (genvar j = 0; j < CrcW; j++) begin : g_shift
+      assign state_shifted[j] = ^(state_q[b] & ShiftMap[j]);
+    end
 
     assign tail_count = (tail_left_q >= ByteCountW'(TailBytes))
                       ? TailCountW'(TailBytes) : TailCountW'(tail_left_q);
