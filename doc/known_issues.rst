@@ -86,6 +86,17 @@ Open weaknesses
        beat in the decoder bench, within the 990 cycles the decoder keeps of
        the 1,200-cycle bound (``make test``, ``decomp_worst``). The top-level
        figure with a metadata miss has not been measured yet.
+   * - Decoder timing
+     - The decoder alone was synthesized with the stock flow and timed with
+       OpenSTA at the ASAP7 RVT slow corner before placement, at 2,500 ps
+       with an ideal clock. Two register-to-register paths miss. The plan
+       stage of the executor, fed from the sequence queue's read pointer
+       through its head multiplexer, misses by 384 ps (the executor alone
+       passes with 596 ps of slack, so the queue heads need a register
+       stage). The parser's token path (``ip_q``, ``op_q`` and the check
+       stage) misses by 380 ps. The stream CRC, which missed by 1,855 ps as
+       a bit-serial chain, passes with 528 ps of slack as XOR matrices. These
+       runs are outside the make targets and are no sign-off figure.
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
@@ -119,10 +130,10 @@ Not run
        for.
    * - ``make synth``
      - Started on the whole block with the stock flow, it had not finished
-       technology mapping when the session ended, so there is no timing
-       figure for the whole block. Unit runs of the compressor and an
-       estimate of the decoder outside the make targets gave no failing path
-       at 2,500 ps before placement, but they are not a sign-off figure.
+       technology mapping, so there is no timing figure for the whole block.
+       Unit runs of the compressor outside the make targets gave no failing
+       path at 2,500 ps before placement, but they are not a sign-off figure.
+       The decoder's run is described under decoder timing above.
    * - Gate-level simulation
      - The synthesized netlist has not been simulated from unknown values in
        Icarus.
