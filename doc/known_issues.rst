@@ -50,6 +50,31 @@ Failing tests
        that pages own, while the allocator section now also sets the bits of
        slots waiting in the prefetch. The audit has to move after a save or
        learn the prefetch rule.
+   * - ``top_race_sweep_demand_s1`` to ``_s3``
+     - Host reads of referenced FAR pages while the sweep promotes the same
+       pages fire the ``StartStable`` assertions of the decoder and of the
+       migration engine's stream control together, between 1,200 and 2,100
+       cycles into the run. In the traced case (seed 1) all four far IDs had
+       streams in flight. It happens on every seed tried, also with no host
+       writes (``+write_percent=0``).
+   * - ``top_alloc_shared_slot_back_to_back``
+     - Two FAR entries name one far slot and are read one after the other. The
+       second promotion starts while the first one's slot is still on its way
+       back, and the ``SlotHeldOnce`` assertion of the migration engine fires
+       instead of the allocator logging ``ErrAllocDoubleFree``. A damaged table
+       is untrusted input, so this must end as a logged fault. With 3,000 idle
+       cycles between the reads the double free is logged and dropped as
+       specified (``top_alloc_ring_faults``).
+   * - ``top_bw_cap_slow``, ``top_bw_cap_fast``
+     - The tests count every near and far burst of a background job at its
+       address handshake, and expect at most ``BW_BYTES`` plus ``BW_BURST``
+       bytes in any 1,024 cycles. At 1,024 and 8,192 bytes a window held
+       19,584 bytes (12,288 near, 7,296 far) against 9,216, and at 8,192 and
+       8,192 it held 21,184 (12,288 near, 8,896 far) against 16,384. Each port
+       alone stays within the bound. The interface specification does not say
+       which bytes the cap counts or how background traffic is told apart at
+       the ports, so either that rule is added or the design caps both ports
+       together.
 
 Open weaknesses
 ---------------
@@ -61,7 +86,7 @@ Open weaknesses
    * - Item
      - Reason
    * - Mutants not killed
-     - Five rows of the mutant table (1, 10, 22, 27, 28) survive their tests.
+     - Three rows of the mutant table (22, 27, 28) survive their tests.
        Each is a gap in a bench, described in ``dv/mutants_open.txt``. Two
        more are waived as equivalent in use and one is proved equivalent.
    * - Top-level fuzzing
@@ -105,13 +130,20 @@ Open weaknesses
      - The tracker's waiters share one backstop timer and re-issue between
        one and two ``RETRY_BACKSTOP`` periods after they start waiting.
    * - Host write buffer area
-     - The write buffer is 64 byte-lane RAMs of 64 by 9 bits, kept in flops,
-       because the RAM wrapper has no write mask. A masked wrapper would map
-       it onto the register-file macros.
-   * - Reset gating
-     - The host port gates its valid and ready outputs with ``rst_ni``
-       directly, so those outputs have a combinational path from the reset
-       input.
+     - The write buffer (64 lines of data and strobes, 36,864 bits) sits
+       on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
+       and ``host_ram`` checks that tiling against a reference array in
+       simulation. Its area and timing in the flow have not been measured.
+   * - Tracker and metadata timing
+     - The tracker compares a new AR or AW with every tracker in its
+       handshake cycle and keeps the result with the staged request, so the
+       allocation cycle no longer carries the hazard compares. The same-ID
+       predecessor search, the oldest-first picks and the lookup request into
+       metadata stage 0 still share that cycle, and metadata stage 1 (tag
+       compare, flag and lock lookups, MSHR and victim matches and the
+       decision) is not pipelined further. A metadata hit already uses all 6
+       cycles the target allows (``top_perf_hit_latency``), so a stage added
+       on the hit path would miss it. Neither unit has a timing figure yet.
    * - Formatting
      - Not every file has been run through Verible's formatter.
 

@@ -8,6 +8,7 @@ module mtc_host
 (
   input  logic         clk_i,
   input  logic         rst_ni,
+  input  logic         rst_early_ni,
   input  mtc_cfg_t     cfg_i,
 
   // host AXI4 slave
@@ -47,18 +48,24 @@ module mtc_host
 );
   `include "mtc_assert.svh"
 
-  // Every ready and valid output is gated by the reset itself. In simulation
-  // a flop with an asynchronous reset only clears on an edge of the reset,
-  // so a reset that is already low at time zero would otherwise leave random
-  // valids on the ports until the first clock.
+  // Every ready and valid output is gated by a port enable flop. It is reset
+  // by the first synchronizer stage and set on the next edge, so it rises on
+  // the same edge that releases rst_ni, and the ports accept a transfer in
+  // the first cycle after release without a path from the reset net.
   logic active;
+  logic active_q;
   logic r_valid;
   logic b_valid;
   logic near_ar_valid;
   logic near_aw_valid;
   logic near_w_valid;
 
-  assign active = rst_ni;
+  always_ff @(posedge clk_i or negedge rst_early_ni) begin
+    if (!rst_early_ni) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  assign active = active_q;
   assign r_valid_o = active && r_valid;
   assign b_valid_o = active && b_valid;
   assign near_req_o.ar_valid = active && near_ar_valid;
@@ -73,6 +80,11 @@ module mtc_host
   logic [ReadTrackers-1:0]              rd_done;
   logic [ReadTrackers-1:0]              rd_xlat;
   logic [ReadTrackers-1:0][FrameW-1:0]  rd_frame;
+  logic                                 rd_alloc;
+  logic [ReadTagW-1:0]                  rd_alloc_tag;
+  logic [PageW-1:0]                     rd_alloc_page;
+  logic [LineW-1:0]                     rd_alloc_first;
+  logic [LineW-1:0]                     rd_alloc_last;
   logic                                 rd_new;
   logic [ReadTagW-1:0]                  rd_new_tag;
   logic [PageW-1:0]                     rd_new_page;
@@ -157,6 +169,11 @@ module mtc_host
     .done_o          (rd_done),
     .xlat_o          (rd_xlat),
     .frame_o         (rd_frame),
+    .alloc_o         (rd_alloc),
+    .alloc_tag_o     (rd_alloc_tag),
+    .alloc_page_o    (rd_alloc_page),
+    .alloc_first_o   (rd_alloc_first),
+    .alloc_last_o    (rd_alloc_last),
     .new_lookup_o    (rd_new),
     .new_tag_o       (rd_new_tag),
     .new_page_o      (rd_new_page),
@@ -200,6 +217,11 @@ module mtc_host
     .rd_first_i         (rd_first),
     .rd_last_i          (rd_last),
     .rd_done_i          (rd_done),
+    .rd_alloc_i         (rd_alloc),
+    .rd_alloc_tag_i     (rd_alloc_tag),
+    .rd_alloc_page_i    (rd_alloc_page),
+    .rd_alloc_first_i   (rd_alloc_first),
+    .rd_alloc_last_i    (rd_alloc_last),
     .hazard_o           (wr_hazard),
     .page_o             (wr_page),
     .first_o            (wr_first),
@@ -492,4 +514,5 @@ module mtc_host
 
   `MTC_ASSERT_STABLE(MetaReqStable, meta_req_o.valid, meta_req_ready_i, meta_req_o, clk_i, rst_ni)
   `MTC_ASSERT(OneAnswerKind, !(rd_rsp.valid && wr_rsp.valid), clk_i, rst_ni)
+  `MTC_ASSERT(EnabledOutOfReset, active_q, clk_i, rst_ni)
 endmodule
