@@ -102,9 +102,9 @@ Open weaknesses
        fill, 8 to the far AR, 61 to the first far beat, up to 276 decoding
        and 2 to R (``make test``, ``top_perf_far_latency``). The same test
        run with 23 pages of each class instead of 16 (``+pages=23``) reaches
-       416, so the margin is a few cycles. The decoder needs 256 cycles at 16 bytes a
-       cycle, and took at most 277 from the first beat to the last line over
-       504 corpus pages (``decomp_latency``).
+       416, so the margin is a few cycles. The decoder needs 256 cycles at 16
+       bytes a cycle, and took at most 277 from the first beat to the last
+       line over 504 corpus pages (``decomp_latency``).
    * - Decoder worst case
      - The slowest legal streams (zero-literal four-byte matches at offsets
        1 to 15, and at offset 1 throughout) end 355 cycles after their first
