@@ -148,9 +148,9 @@ Open weaknesses
        fill, 8 to the far AR, 61 to the first far beat, up to 276 decoding
        and 2 to R (``make test``, ``top_perf_far_latency``). The same test
        run with 23 pages of each class instead of 16 (``+pages=23``) reaches
-       416, so the margin is a few cycles. The decoder needs 256 cycles at 16 bytes a
-       cycle, and took at most 277 from the first beat to the last line over
-       504 corpus pages (``decomp_latency``).
+       416, so the margin is a few cycles. The decoder needs 256 cycles at 16
+       bytes a cycle, and took at most 277 from the first beat to the last
+       line over 504 corpus pages (``decomp_latency``).
    * - Decoder worst case
      - The slowest legal streams (zero-literal four-byte matches at offsets
        1 to 15, and at offset 1 throughout) end 355 cycles after their first
@@ -159,6 +159,17 @@ Open weaknesses
        top level with a metadata miss at 60 cycles of near and far latency,
        the last line of either stream returns 490 cycles after AR
        (``top_worst_streams``).
+   * - Decoder timing
+     - The decoder alone was synthesized with the stock flow and timed with
+       OpenSTA at the ASAP7 RVT slow corner before placement, at 2,500 ps
+       with an ideal clock. Two register-to-register paths miss. The plan
+       stage of the executor, fed from the sequence queue's read pointer
+       through its head multiplexer, misses by 384 ps (the executor alone
+       passes with 596 ps of slack, so the queue heads need a register
+       stage). The parser's token path (``ip_q``, ``op_q`` and the check
+       stage) misses by 380 ps. The stream CRC, which missed by 1,855 ps as
+       a bit-serial chain, passes with 528 ps of slack as XOR matrices. These
+       runs are outside the make targets and are no sign-off figure.
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
