@@ -165,3 +165,100 @@ line of ``dv/tests.list``, a model is run by ``make model``, and a proof by
        traffic is aged into the near-port round robin so demotion keeps
        freeing frames.
      - ``top_full_near_far_reads``, ``top_far_serve``
+
+Changed decoder, compressor and bandwidth cap
+---------------------------------------------
+
+The in-beat forwarding of the decoder, the compressor's match finder and
+output buffer, and the admission rules of the bandwidth cap were reviewed
+again in the same way after they changed. The offset-1 chain through pointer
+jumping, the checks on a literal run sent ahead of its offset, the finder's
+lag and window counts, the epoch scrub limit, the head and tail records and
+the reservation arithmetic of the cap were worked through and hold. The
+decoder budget was recomputed with a beat-count model of the planner over
+80,661 pages cut from the ELF files on the machine and compressed by
+``LZ4_compress_default``. The model ignores the literal window and queue
+stalls, so its beat counts are lower bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - A read of the last line of a dense x86 code page (about 800
+       sequences) after a metadata miss. With three sequences a beat the
+       page needs 298 beats, so the two 60-cycle latencies and the beats
+       alone take 418 of the 420 cycles, before any pipeline stage. In the
+       model 232 pages need more than 280 beats.
+     - serious
+     - Plan up to four sequences a beat, with a fourth page-buffer read.
+       The same pages then need at most 261 beats, and at most 277 cycles
+       once the parser's three sequences a cycle are counted.
+     - ``top_perf_far_latency`` on the corpus pages with the most
+       sequences, ``decomp_latency``
+   * - R3-2
+     - A beat merges three sequences whose matches reach past the history
+       (offsets 300, 1,200 and 2,500, for example). Select issues three
+       page-buffer reads in one cycle, but the page buffer is 1R1W storage
+       (DR-10).
+     - minor
+     - No change. The page buffer already keeps one copy per read port, and
+       every word is written to all copies, as the decompressor section of
+       the architecture gives (DR-10).
+     - ``decomp_directed`` (a beat of far matches only), ``make synth``
+   * - R3-3
+     - Host writes keep the near AW channel busy at one line a cycle while a
+       background promotion decodes. Each of its frame-write AWs is granted
+       only after 32 cycles of waiting, and the 112-byte history rule holds
+       the decoder until the line is sent. The decode then takes about
+       2,100 cycles, and a demand read of another FAR page that took the
+       second stream buffer waits behind it. Both streams pass the
+       1,200-cycle bound.
+     - serious
+     - Frame writes of the job that holds the decoder join the near-port
+       round robin at once, as demand traffic does, so a line waits at most
+       one round. A demand job waiting for the decoder preempts a background
+       promotion.
+     - ``top_bg_promote_under_writes`` (new)
+   * - R3-4
+     - Three demotions run while the far tier holds AWREADY low. The first
+       two streams fill both output halves and wait for release, and the
+       third page is admitted because the compressor is free. Its encoder
+       has no half to pack into and stalls until the first stream's far
+       writes end, so the page passes 568 cycles.
+     - minor
+     - A demotion takes the compressor only while an output half is free.
+       Its reservation and watchdog start at that point.
+     - ``top_demote_far_stall`` (new), with the page time checked against
+       568 cycles
+   * - R3-5
+     - ``BW_BURST`` is set to 4,096 (or ``BW_BYTES`` is 0 from reset) while
+       the sweep holds page P locked for a background promotion. The job
+       keeps its lock and frame and is never admitted. A host read of P
+       waits for the unlock and never answers, and a ``RELEASE`` of P never
+       ends, until ``ENABLE`` is cleared. At the reset values the same wait
+       lasts thousands of cycles.
+     - serious
+     - The sweep takes the reservation before it locks the page and starts
+       a job only when the bucket, less the open reservations, holds 7,680
+       bytes. A started job never waits for the bucket, and a register
+       write never strands one.
+     - ``top_bw_lock_wait`` (new), page-protocol model with admission
+   * - R3-6
+     - The bucket holds 16,384 bytes with ``BW_BYTES`` = 4,096, and
+       ``BW_BURST`` is lowered to 8,192. Two jobs are admitted at once and
+       issue 15,360 bytes within 1,024 cycles, above the stated 12,288.
+       Lowering ``BW_BYTES`` just after a refill breaks the rule in the same
+       way.
+     - minor
+     - The cap is stated against the bucket. The reference model keeps the
+       same bucket, takes each register value from the cycle it is written,
+       and checks that every background burst finds its bytes there. The
+       1,024-cycle form holds only while both registers are unchanged and
+       the bucket is within ``BW_BURST``.
+     - ``top_bw_cap_change`` (new), register writes under traffic
