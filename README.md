@@ -71,6 +71,7 @@ The test command, as CI runs it (`.ci/run` installs the packages first):
 
 ```
 make -j4 JOBS=2 lint elab test formal equivalence
+make coverage
 make mutants
 ```
 
@@ -79,11 +80,13 @@ the whole design into Yosys and rejects latches, combinational loops and
 undriven or multiply driven nets. `make test` builds every bench and runs
 `dv/tests.list`, where a line marked `known` runs but does not fail the
 suite. `make formal` runs the SymbiYosys proofs and `make equivalence` the
-equivalence proof of a mutant. `make mutants` applies each row of
-`dv/mutants.tsv` to a copy of the RTL and runs its test. Outside CI:
-`make coverage` (the benches rebuilt with line coverage, reporting the RTL's
-line and branch figures), `make model` (rumur), `make fuzz` (the full 200,000-stream decoder fuzz),
-`make synth` and `make pnr` (the OpenROAD flow). `make soak` runs the random
+equivalence proof of a mutant. `make coverage` rebuilds every bench with
+line coverage and the cover points of `dv/cover/mtc_cover.sv`, runs the test
+list again and reports the RTL's line and branch figures and every cover
+point not hit. `make mutants` applies each row of `dv/mutants.tsv` to a copy
+of the RTL and runs its test. Outside CI: `make model` (rumur), `make fuzz`
+(the full 200,000-stream decoder fuzz), `make synth`, `make pnr` and
+`make gates` (the OpenROAD flow and the netlist in Icarus). `make soak` runs the random
 corruption test on `SOAK_SEEDS` seeds from `SOAK_FIRST`, each for
 `SOAK_ROUNDS` rounds of traffic.
 
