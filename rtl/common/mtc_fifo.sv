@@ -61,4 +61,23 @@ module mtc_fifo #(
   `MTC_ASSERT(NoPushWhenFull, !(push_i && full_o && !clear_i), clk_i, rst_ni)
   `MTC_ASSERT(NoPopWhenEmpty, !(pop_i && empty_o && !clear_i), clk_i, rst_ni)
   `MTC_ASSERT(CountInRange, count_q <= CountW'(Depth), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Reference queue: every entry leaves once, in order, with its data
+  logic [Width-1:0] model_q[$];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_q.delete();
+    end else if (clear_i) begin
+      model_q.delete();
+    end else begin
+      if (do_pop) void'(model_q.pop_front());
+      if (do_push) model_q.push_back(data_i);
+    end
+  end
+
+  `MTC_ASSERT(CountMatchesModel, 32'(count_q) == model_q.size(), clk_i, rst_ni)
+  `MTC_ASSERT(PopInOrder, do_pop && !clear_i |-> data_o == model_q[0], clk_i, rst_ni)
+`endif
 endmodule
