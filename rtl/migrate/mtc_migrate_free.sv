@@ -6,7 +6,10 @@
 module mtc_migrate_free
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
-(
+#(
+    parameter int unsigned QueueDepth = FreeQueueDepth,
+    parameter int unsigned Reserve    = FreeReserve
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -29,7 +32,7 @@ module mtc_migrate_free
   `include "mtc_assert.svh"
 
   localparam int unsigned FreeEntryW = ClassW + SectorW;
-  localparam int unsigned CountW = $clog2(FreeQueueDepth + 1);
+  localparam int unsigned CountW = $clog2(QueueDepth + 1);
 
   typedef enum logic [2:0] {
     FrIdle,
@@ -68,7 +71,7 @@ module mtc_migrate_free
 
   mtc_fifo #(
       .Width(FreeEntryW),
-      .Depth(FreeQueueDepth)
+      .Depth(QueueDepth)
   ) u_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -83,7 +86,7 @@ module mtc_migrate_free
   );
 
   // One slot stays free for the entry in process, so a requeue never waits
-  assign room    = ready_q && (queue_count < CountW'(FreeQueueDepth - 1));
+  assign room    = ready_q && (queue_count < CountW'(QueueDepth - 1));
   assign requeue = (state_q == FrRequeue);
 
   always_comb begin
@@ -99,7 +102,7 @@ module mtc_migrate_free
 
   // Release commands keep clear of the share reserved for jobs
   assign meta_free_ready_o = room && !requeue && !job_found &&
-                             (queue_count < CountW'(FreeQueueDepth - 1 - FreeReserve));
+                             (queue_count < CountW'(QueueDepth - 1 - Reserve));
 
   always_comb begin
     job_free_gnt_o = '0;
@@ -223,9 +226,60 @@ module mtc_migrate_free
     alloc_free_o.location   = location_q;
   end
 
-  `MTC_ASSERT(QueueNeverOverflows, queue_push |-> queue_count < CountW'(FreeQueueDepth), clk_i,
+  `MTC_ASSERT(QueueNeverOverflows, queue_push |-> queue_count < CountW'(QueueDepth), clk_i,
               rst_ni)
   `MTC_ASSERT_STABLE(AllocFreeStable, alloc_free_o.valid, alloc_free_ready_i, alloc_free_o, clk_i,
                      rst_ni)
   `MTC_ASSERT(AnswerForOwnQuery, (state_q == FrWait) |-> answer_valid_q != '0, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // One watched frame or slot at a time: the copies on the path always equal
+  // the number taken in minus the number handed on. The next entry taken is
+  // watched once the last copy has left.
+  localparam int unsigned WatchCountW = 3;
+  localparam int unsigned QueuePtrW = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
+
+  logic                   watch_take;
+  logic                   watch_leave;
+  logic                   watch_q;
+  logic [FreeEntryW-1:0]  watch_entry_q;
+  logic [WatchCountW-1:0] watch_held_q;
+  logic [WatchCountW-1:0] watch_copies;
+
+  assign watch_take  = queue_push && !requeue && watch_q && queue_in == watch_entry_q;
+  assign watch_leave = alloc_free_o.valid && alloc_free_ready_i && watch_q
+                     && {class_q, location_q} == watch_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q       <= 1'b0;
+      watch_entry_q <= '0;
+      watch_held_q  <= '0;
+    end else if (!watch_q || watch_held_q == '0) begin
+      watch_q       <= queue_push && !requeue;
+      watch_entry_q <= queue_in;
+      watch_held_q  <= WatchCountW'(queue_push && !requeue);
+    end else begin
+      watch_held_q <= watch_held_q + WatchCountW'(watch_take) - WatchCountW'(watch_leave);
+    end
+  end
+
+  always_comb begin
+    watch_copies = '0;
+    for (int position = 0; position < QueueDepth; position++) begin
+      logic [QueuePtrW:0] index;
+      index = (QueuePtrW + 1)'(u_queue.read_ptr_q) + (QueuePtrW + 1)'(position);
+      if (index >= (QueuePtrW + 1)'(QueueDepth)) index = index - (QueuePtrW + 1)'(QueueDepth);
+      if (position < 32'(queue_count) && u_queue.storage_q[index[QueuePtrW-1:0]] == watch_entry_q) begin
+        watch_copies = watch_copies + 1'b1;
+      end
+    end
+    if (state_q != FrIdle && {class_q, location_q} == watch_entry_q) begin
+      watch_copies = watch_copies + 1'b1;
+    end
+  end
+
+  `MTC_ASSERT(FreeNothingLost, watch_q |-> watch_copies == watch_held_q, clk_i, rst_ni)
+  `MTC_ASSERT(FreeLeavesOnce, watch_leave |-> watch_held_q != '0, clk_i, rst_ni)
+`endif
 endmodule
