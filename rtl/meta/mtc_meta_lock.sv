@@ -129,4 +129,14 @@ module mtc_meta_lock
   `MTC_ASSERT(TakeFreeEntry, !(take_i && valid_q[take_job_i]), clk_i, rst_ni)
   `MTC_ASSERT(TakeFreeSlot, !(take_i && !job_slot_free_i[take_job_i]), clk_i, rst_ni)
   `MTC_ASSERT(AbortNeedsLock, !(abort_i && !hit_o), clk_i, rst_ni)
+
+  // Every lock stays, on its page, until its own release or a clear
+  for (genvar job = 0; job < Jobs; job++) begin : g_kept
+    `MTC_ASSERT(LockKeptUntilRelease,
+                valid_q[job] && !clear_i && !(release_i && release_job_i == JobW'(job))
+                |=> valid_q[job] && $stable(page_q[job]), clk_i, rst_ni)
+  end
+
+  `MTC_ASSERT(ReleaseHeldLock, release_i |-> valid_q[release_job_i], clk_i, rst_ni)
+  `MTC_ASSERT(TakeUnlockedPage, take_i && take_page_i == page_i |-> !hit_o, clk_i, rst_ni)
 endmodule
