@@ -624,4 +624,86 @@ module mtc_migrate_job
                     alloc_rsp_i.index[SectorW-1:FrameW], meta_rsp_i.tag, meta_rsp_i.op,
                     meta_rsp_i.reason, meta_rsp_i.job, meta_rsp_i.fields,
                     cfg_i};
+
+`ifndef SYNTHESIS
+  // Ownership: a frame or far slot the job takes from the allocator, or takes
+  // from its page by a commit, is freed, retired or committed to the page
+  // before the job ends, and every job sends exactly one unlock
+  logic               own_frame_q;
+  logic               own_slot_q;
+  logic               own_old_frame_q;
+  logic               own_old_slot_q;
+  logic [1:0]         unlocks_q;
+  logic               commit_ok;
+  logic               free_taken;
+  logic               retire_taken;
+  logic               frees_frame;
+  logic               frees_slot;
+  logic               frees_old_frame;
+  logic               frees_old_slot;
+  logic               job_ends;
+
+  assign commit_ok    = state_q == StMetaWait && meta_answer && op_q == MetaCommit
+                      && meta_rsp_i.status == MetaStatOk;
+  assign free_taken   = free_o.valid && free_gnt_i;
+  assign retire_taken = err_o.valid && err_gnt_i && err_o.code == ErrRetired;
+  assign frees_frame  = free_taken && own_frame_q && free_o.size_class == '0
+                      && free_o.location == SectorW'(frame_q);
+  assign frees_slot   = free_taken && own_slot_q && free_o.size_class == slot_class_q
+                      && free_o.location == slot_sector_q;
+  assign frees_old_frame = free_taken && own_old_frame_q && free_o.size_class == '0
+                         && free_o.location == SectorW'(old_q.frame);
+  assign frees_old_slot  = free_taken && own_old_slot_q && free_o.size_class == old_q.size_class
+                         && free_o.location == old_q.sector;
+  assign job_ends     = state_q == StUnlockWait && meta_answer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_frame_q     <= 1'b0;
+      own_slot_q      <= 1'b0;
+      own_old_frame_q <= 1'b0;
+      own_old_slot_q  <= 1'b0;
+      unlocks_q       <= '0;
+    end else begin
+      if (start) unlocks_q <= '0;
+      else if (state_q == StUnlock && meta_gnt_i) unlocks_q <= unlocks_q + 1'b1;
+
+      if (state_q == StAllocFrameWait && alloc_answer && alloc_rsp_i.ok) own_frame_q <= 1'b1;
+      if (state_q == StAllocSlotWait && alloc_answer && alloc_rsp_i.ok) own_slot_q <= 1'b1;
+
+      if (commit_ok && commit_q.state == PageNear && own_frame_q && commit_q.frame == frame_q) begin
+        own_frame_q <= 1'b0;
+        if (old_q.state == PageFar) own_old_slot_q <= 1'b1;
+      end
+      if (commit_ok && commit_q.state == PageFar && own_slot_q) own_slot_q <= 1'b0;
+      if (commit_ok && kind_q == JobDemote && commit_q.state inside {PageFar, PageZero}) begin
+        own_old_frame_q <= 1'b1;
+      end
+
+      if (frees_frame || (retire_taken && own_frame_q && err_o.syndrome[SectorW-1:0] ==
+                                                          SectorW'(frame_q))) begin
+        own_frame_q <= 1'b0;
+      end
+      if (frees_slot || (retire_taken && own_slot_q && err_o.syndrome[SectorW-1:0] ==
+                                                        slot_sector_q)) begin
+        own_slot_q <= 1'b0;
+      end
+      if (frees_old_frame) own_old_frame_q <= 1'b0;
+      if (frees_old_slot) own_old_slot_q <= 1'b0;
+    end
+  end
+
+  `MTC_ASSERT(FreeOwned, free_taken |-> frees_frame || frees_slot || frees_old_frame
+              || frees_old_slot, clk_i, rst_ni)
+  `MTC_ASSERT(NothingHeldAtEnd, job_ends |-> !own_frame_q && !own_slot_q && !own_old_frame_q
+              && !own_old_slot_q, clk_i, rst_ni)
+  `MTC_ASSERT(UnlockOnce, job_ends |-> unlocks_q == 2'd1, clk_i, rst_ni)
+
+  // The watchdog fires once the timer passes the limit, and an expired job
+  // waiting for its page drain gives up at once
+  `MTC_ASSERT(WatchdogFires, timer_run_q && !expired_q && !start && timer_q >= cfg_i.job_timeout
+              && !(state_q == StDrainPage && state_d != StDrainPage) |=> expired_q, clk_i, rst_ni)
+  `MTC_ASSERT(ExpiredDrainEnds, state_q == StDrainPage && expired_q |=> state_q == StUnlock, clk_i,
+              rst_ni)
+`endif
 endmodule
