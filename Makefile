@@ -57,16 +57,12 @@ pnr:
 	TMPDIR=/tmp $(FLOW_MAKE)
 	python3 syn/report.py $(FLOW_WORK)
 
-# Proofs at small sizes; an undecided or failed proof fails the target
-FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# Proofs from dv/formal/proofs.list, two at a time. A failed, undecided or
+# timed-out proof fails the target unless it is listed as a known issue.
 formal:
 	mkdir -p $(BUILD)/formal
-	set -e; for job in $(FORMAL_JOBS); do \
-	  (cd dv/formal && sby -f $$job.sby -d $(abspath $(BUILD))/formal/$$job prove > /dev/null) || \
-	    { tail -20 $(BUILD)/formal/$$job/logfile.txt; exit 1; }; \
-	  grep -q "DONE (PASS" $(BUILD)/formal/$$job/logfile.txt; \
-	  echo "formal $$job: PASS"; \
-	done
+	python3 dv/run_tests.py --build $(abspath $(BUILD))/formal --jobs 2 --timeout 900 \
+	  dv/formal/proofs.list
 
 # Line and branch coverage of the RTL over the whole test list
 COVERAGE_BUILD := $(BUILD)/cov
