@@ -102,6 +102,30 @@ Open weaknesses
        input.
    * - Formatting
      - Not every file has been run through Verible's formatter.
+   * - Allocator proof
+     - No proof covers the rule that a slot is handed out at most once
+       between frees. The rule rests on the allocation bitmap in the near
+       tier, so a harness needs a near-memory model that keeps the watched
+       slot's bitmap bit through reads, byte writes and ring traffic, and a
+       hand-out, a free and a second hand-out take more cycles than a bounded
+       proof of the whole allocator reaches. Simulation checks the rule with
+       the ``NoSecondHandOut`` assertion.
+   * - Host port proof depth
+     - The host units take their tracker and slot counts from the package,
+       so the ``host`` proof runs at full size and reaches only 8 cycles
+       (about 5 minutes). That is enough for two transactions of one ID, or a
+       write and a read of one line, to meet, but not for retried lookups or
+       late near bursts. Simulation checks the same properties in every test.
+   * - Lock table proof contract
+     - The ``meta_lock`` proof assumes that stage 1 takes a lock only for a
+       page its lookup found unlocked. For a fill this rests on the rule that
+       a locked page stays resident, which only simulation checks
+       (``LockedResident``, ``FillNeverHits``).
+   * - Job bound contract
+     - The ``migrate_job`` proof assumes that every datapath step and the
+       frame writes finish within four cycles, so it shows that the
+       sequencer never stalls or loops, not that the datapath ends. The
+       decoder's own bound is measured by the decoder tests.
 
 Not run
 -------

@@ -165,6 +165,162 @@ Targets
        at least 99.9% agreement with ``LZ4_decompress_safe``
      - ``make fuzz`` (all), ``make test`` (a fixed subset)
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs listed in
+``dv/formal/proofs.list``, two at a time. Each harness in ``dv/formal``
+instantiates one unit or sub-module at a small size, assumes the contract of
+its neighbours at the ports and checks its properties with immediate
+assertions, because that is the form Yosys takes. The same properties are
+written as concurrent assertions in the RTL module, so every simulation
+checks them as well. Harnesses keep the state small by tracking one watched
+item (a page, a lock entry, a frame or slot, an ID) instead of all of them.
+A failed, undecided or timed-out proof fails the target, except one marked
+``known`` in the list, which is reported and listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 20 13 13
+
+   * - Proof
+     - Property
+     - Size
+     - Engine
+     - Depth
+   * - ``near_arb``
+     - the near-port arbiter holds every granted address, routes every R and
+       B beat to its own source and orders W beats by AW grant
+     - full size
+     - abc pdr
+     - unbounded
+   * - ``fifo``
+     - every entry of ``mtc_fifo`` leaves exactly once, in order, with its
+       data, and the count and flags agree with the entries held
+     - 2-bit entries, depth 3
+     - abc pdr
+     - unbounded
+   * - ``migrate_free``
+     - a frame or slot given to the delayed free path is handed to the
+       allocator exactly as many times as it was given, never lost and never
+       duplicated, across requeues
+     - queue depth 4, reserve 1, four job ports
+     - smtbmc yices, k-induction over 10 steps
+     - unbounded
+   * - ``meta_lock``
+     - at most one lock per page, and a lock stays on its page from its take
+       until its own release (or a clear), so it is released exactly once
+     - four entries, four pages
+     - abc pdr
+     - unbounded
+   * - ``migrate_job_bound``
+     - every job ends within its bound: it stays fewer than 8 cycles in each
+       state and every step goes to a state of a higher encoding or ends the
+       job, so it ends within 136 cycles of its start
+     - one job slot, watchdog of 3 cycles
+     - abc pdr
+     - unbounded
+   * - ``migrate_job_owner``
+     - every job sends exactly one unlock, frees only a frame or slot it
+       owns, and owns no frame or far slot once it ends
+     - one job slot, watchdog of 3 cycles, four-valued frames and sectors
+     - abc pdr
+     - unbounded
+   * - ``host``
+     - R beats of one burst are never split, the bursts of one ID start in AR
+       order, B responses of one ID leave in AW order, and a read of a line
+       with an older write outstanding is not looked up until that write can
+       no longer change memory
+     - full size, two IDs, two pages of two lines, bursts of one or two lines
+     - smtbmc bitwuzla
+     - 8 cycles
+
+The concurrent assertions that carry the same properties in simulation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Proof
+     - Module
+     - Assertions
+   * - ``fifo``
+     - ``mtc_fifo``
+     - ``PopInOrder``, ``CountMatchesModel`` (against a reference queue)
+   * - ``migrate_free``
+     - ``mtc_migrate_free``
+     - ``FreeNothingLost``, ``FreeLeavesOnce`` (one watched entry at a time,
+       the next one taken once the last copy has left)
+   * - ``meta_lock``
+     - ``mtc_meta_lock``
+     - ``PageLockedOnce``, ``LockKeptUntilRelease``, ``ReleaseHeldLock``,
+       ``TakeUnlockedPage``
+   * - ``migrate_job_bound``
+     - ``mtc_migrate_job``
+     - ``WatchdogFires``, ``ExpiredDrainEnds``
+   * - ``migrate_job_owner``
+     - ``mtc_migrate_job``
+     - ``FreeOwned``, ``NothingHeldAtEnd``, ``UnlockOnce``
+   * - ``host``
+     - ``mtc_host``
+     - ``BurstNotSplit``, ``ReadIdOrder``, ``WriteIdOrder`` (every
+       transaction), ``ReadWaitsForOlderWrite`` (one watched write and read)
+
+In simulation the job bound is checked only through its watchdog, because
+the time a job waits for a shared unit depends on the traffic. The proof
+gives the bound under the port contract below, and the top-level tests give
+the end-to-end figure.
+
+The assumptions, each a contract of a neighbouring unit:
+
+* ``migrate_free``: a job or a release command holds its free until it is
+  taken.
+* ``meta_lock``: stage 1 of the metadata pipeline takes the free entry only
+  for a page its lookup found unlocked, aborts only a locked page, and
+  commits or unlocks only an entry it found held. The first of these rests on
+  the pipeline rule that a locked page stays resident, which the
+  ``LockedResident`` and ``FillNeverHits`` assertions check in simulation.
+* ``migrate_job_bound`` and ``migrate_job_owner``: the metadata unit, the
+  allocator and the drain query answer exactly two cycles after their grant,
+  every grant comes within two cycles, and each datapath step and the frame
+  writes finish within four cycles. A job starts only in an idle slot and from the page state its lock
+  was taken for. An unconditional commit succeeds, because the job holds the
+  lock. A compressed page that is neither zero nor incompressible is 1 to
+  3,584 bytes long.
+* ``host``: the host master keeps AXI stability and sends W after AW, the
+  metadata unit answers every lookup two cycles after its handshake (with
+  any status but a job), and the near memory answers only trackers that wait
+  for it. Demand jobs forward no lines.
+
+Each proof was seen to fail on a scratch copy of the RTL with a one-line
+fault, never committed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Proof
+     - Faults that made it fail
+   * - ``fifo``
+     - a pointer that wraps at the power of two instead of at the depth, a
+       read pointer that moves on a pop of an empty FIFO
+   * - ``migrate_free``
+     - a requeue that drops its entry, a free state that hands its entry on
+       twice
+   * - ``meta_lock``
+     - a free entry picked without looking at its valid bit, a release that
+       clears the entry being taken, a page compare on the wrong bit
+   * - ``migrate_job_bound``
+     - a drain wait that ignores the watchdog, an unlock that is sent again
+       after its answer
+   * - ``migrate_job_owner``
+     - a promotion that never frees the page's old far slot, a promotion that
+       frees the frame it has just committed to the page
+   * - ``host``
+     - a read eligible for R without waiting for the older read of its ID, a
+       read allocated with no hazard dependencies, a B sent without waiting
+       for the older write of its ID (each found within 7 cycles)
+
 Protocol models
 ---------------
 

@@ -103,7 +103,7 @@ the requirements.
 | Fuzzed streams | 200,000, no hang, no write outside a buffer, no data after an error, at least 99.9% agreement with `LZ4_decompress_safe` | 200,000 with 0 hangs, 0 failures, 99.962% agreement (66 zero-offset streams) | `make fuzz` |
 | Fuzzed streams, CI subset | as above | 40,000 with 0 failures, 99.948% agreement | `make test` (`decomp_fuzz_subset`) |
 | Protocol models | complete with no error | both complete with no error, in seconds | `make model` |
-| Near-port arbiter proof | proved | proved (PDR, unbounded) | `make formal` |
+| Formal proofs (arbiter, FIFO, free path, lock table, job bound, job ownership, host ordering and hazards) | proved | six proved unbounded (PDR or k-induction), host port proved to 8 cycles at full size | `make formal` |
 | Mutants | every row killed, at most two waived | 22 of 30 killed, 2 waived, 1 proved equivalent, 5 open | `make mutants` |
 
 The corpus is built from the ELF files and Python sources of the machine
