@@ -492,4 +492,119 @@ module mtc_host
 
   `MTC_ASSERT_STABLE(MetaReqStable, meta_req_o.valid, meta_req_ready_i, meta_req_o, clk_i, rst_ni)
   `MTC_ASSERT(OneAnswerKind, !(rd_rsp.valid && wr_rsp.valid), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Ordering. R beats of one burst are never split by another burst, a read
+  // starts its beats only when no older read of its ID is left, and a write
+  // answers only when no older write of its ID is left. Trackers are stamped
+  // in allocation order, which is the order of the handshakes.
+  localparam int unsigned StampW = 16;
+
+  logic                                 r_open_q;
+  logic [HostIdW-1:0]                   r_open_id_q;
+  logic [StampW-1:0]                    stamp_q;
+  logic [ReadTrackers-1:0][StampW-1:0]  rd_stamp_q;
+  logic [WriteTrackers-1:0][StampW-1:0] wr_stamp_q;
+  logic                                 rd_older_same_id;
+  logic                                 wr_older_same_id;
+  logic [ReadTagW-1:0]                  rd_start_tag;
+  logic [WriteTagW-1:0]                 wr_answer_tag;
+
+  assign rd_start_tag  = u_read.pick_tag;
+  assign wr_answer_tag = u_write.release_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_open_q    <= 1'b0;
+      r_open_id_q <= '0;
+      stamp_q     <= '0;
+      rd_stamp_q  <= '0;
+      wr_stamp_q  <= '0;
+    end else begin
+      if (r_valid_o && r_ready_i) begin
+        r_open_q    <= !r_o.last;
+        r_open_id_q <= r_o.id;
+      end
+      stamp_q <= stamp_q + StampW'(u_read.alloc) + StampW'(u_write.alloc);
+      if (u_read.alloc) rd_stamp_q[u_read.alloc_tag] <= stamp_q;
+      if (u_write.alloc) wr_stamp_q[u_write.alloc_tag] <= stamp_q + StampW'(u_read.alloc);
+    end
+  end
+
+  always_comb begin
+    rd_older_same_id = 1'b0;
+    for (int i = 0; i < ReadTrackers; i++) begin
+      if (u_read.entry_q[i].state != u_read.RdFree && ReadTagW'(i) != rd_start_tag
+          && u_read.entry_q[i].id == u_read.entry_q[rd_start_tag].id
+          && StampW'(rd_stamp_q[rd_start_tag] - rd_stamp_q[i]) < StampW'(1 << (StampW - 1))) begin
+        rd_older_same_id = 1'b1;
+      end
+    end
+    wr_older_same_id = 1'b0;
+    for (int i = 0; i < WriteTrackers; i++) begin
+      if (u_write.entry_q[i].state != u_write.WrFree && WriteTagW'(i) != wr_answer_tag
+          && u_write.entry_q[i].id == u_write.entry_q[wr_answer_tag].id
+          && StampW'(wr_stamp_q[wr_answer_tag] - wr_stamp_q[i]) < StampW'(1 << (StampW - 1))) begin
+        wr_older_same_id = 1'b1;
+      end
+    end
+  end
+
+  `MTC_ASSERT(BurstNotSplit, r_valid_o && r_open_q |-> r_o.id == r_open_id_q, clk_i, rst_ni)
+  `MTC_ASSERT(ReadIdOrder, u_read.u_data.pick_take_o |-> !rd_older_same_id, clk_i, rst_ni)
+  `MTC_ASSERT(WriteIdOrder, u_write.release_valid |-> !wr_older_same_id, clk_i, rst_ni)
+
+  // Hazard. One write that looks its page up is watched at a time, and so is
+  // the first read of its line accepted after it. That read is not looked up
+  // before the write can no longer change memory.
+  logic                 hazard_write_q;
+  logic [WriteTagW-1:0] hazard_write_tag_q;
+  logic [PageW-1:0]     hazard_page_q;
+  logic [LineW-1:0]     hazard_line_q;
+  logic                 hazard_read_staged_q;
+  logic                 hazard_read_q;
+  logic [ReadTagW-1:0]  hazard_read_tag_q;
+  logic                 hazard_write_done;
+  logic                 hazard_read_new;
+  logic                 hazard_lookup;
+
+  assign hazard_write_done = hazard_write_q && wr_done[hazard_write_tag_q];
+  assign hazard_read_new   = ar_taken && hazard_write_q && !hazard_read_staged_q
+                           && ar_i.addr[HostAddrW-1:12] == hazard_page_q
+                           && u_read.decoded.first <= hazard_line_q
+                           && u_read.decoded.last >= hazard_line_q;
+  assign hazard_lookup     = (hazard_read_q && ((rd_new && rd_new_tag == hazard_read_tag_q)
+                           || (rd_issue && issue_tag[ReadTagW-1:0] == hazard_read_tag_q)))
+                           || (hazard_read_staged_q && !hazard_read_q && u_read.alloc && rd_new);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hazard_write_q       <= 1'b0;
+      hazard_write_tag_q   <= '0;
+      hazard_page_q        <= '0;
+      hazard_line_q        <= '0;
+      hazard_read_staged_q <= 1'b0;
+      hazard_read_q        <= 1'b0;
+      hazard_read_tag_q    <= '0;
+    end else if (hazard_write_done) begin
+      hazard_write_q       <= 1'b0;
+      hazard_read_staged_q <= 1'b0;
+      hazard_read_q        <= 1'b0;
+    end else begin
+      if (!hazard_write_q && wr_alloc) begin
+        hazard_write_q     <= 1'b1;
+        hazard_write_tag_q <= wr_alloc_tag;
+        hazard_page_q      <= u_write.stage_q.page;
+        hazard_line_q      <= u_write.stage_q.first;
+      end
+      if (hazard_read_new) hazard_read_staged_q <= 1'b1;
+      if (hazard_read_staged_q && !hazard_read_q && u_read.alloc) begin
+        hazard_read_q     <= 1'b1;
+        hazard_read_tag_q <= u_read.alloc_tag;
+      end
+    end
+  end
+
+  `MTC_ASSERT(ReadWaitsForOlderWrite, !(hazard_lookup && !hazard_write_done), clk_i, rst_ni)
+`endif
 endmodule
