@@ -29,12 +29,12 @@ module fv_migrate_job
   input job_stat_t              stat_i
 );
   localparam int unsigned WaitW = 3;
-
   localparam int unsigned DwellW = $clog2(Dwell + 1);
 
-  // State encoding of the job, for the steps the datapath answers
-  localparam logic [4:0] StIdle     = 5'd0;
-  localparam logic [4:0] StCompress = 5'd7;
+  // State encoding of the job
+  localparam logic [4:0] StIdle       = 5'd0;
+  localparam logic [4:0] StCompress   = 5'd7;
+  localparam logic [4:0] StUnlockWait = 5'd16;
 
   meta_req_t   meta_req;
   alloc_req_t  alloc_req;
@@ -301,7 +301,7 @@ module fv_migrate_job
                          && err.syndrome[SectorW-1:0] == SectorW'(frame_q);
   assign retires_slot    = retire_taken && slot_owed_q
                          && err.syndrome[SectorW-1:0] == SectorW'(slot_sector_q);
-  assign job_ends        = ctl.active && state_q == 5'd16 && meta_rsp_i.valid;
+  assign job_ends        = ctl.active && state_q == StUnlockWait && meta_rsp_i.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
