@@ -130,6 +130,7 @@ def run_one(row, args):
     shutil.copytree("rtl", os.path.join(work, "rtl"))
     shutil.copytree("dv", os.path.join(work, "dv"))
     shutil.copytree("sw", os.path.join(work, "sw"))
+    shutil.copytree("syn", os.path.join(work, "syn"))
     shutil.copy("Makefile", work)
     target = os.path.join(work, row["file"])
     with open(target) as source:
