@@ -72,6 +72,24 @@ synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget.
 
    * - Path
      - Reason
+   * - ``mtc_decomp``, ``u_stream.crc_data_q`` to ``u_stream.fold_crc_q``,
+       -1,820 ps
+     - The CRC of a whole far beat is one chain of about 70 XOR gates,
+       because ``mtc_crc32`` is written as a bit-serial loop over 32 bytes
+       and mapping does not rebalance it. The matrix form that the
+       compressor uses would give a tree about 9 gates deep.
+   * - ``mtc_decomp``, ``u_stream.state_q`` to ``u_stream.state_q``,
+       -1,812 ps
+     - The same loop, run over the 32 zero bytes of the state shift and
+       the eight bytes of the tail engine.
+   * - ``mtc_decomp``, ``setup_i`` to ``u_parser`` registers (``seq_o``,
+       ``err_q``, ``ip_q``, ``op_q``, ``state_q``), -1,282 to -637 ps
+     - The parser acts on the setup input in the cycle it arrives, after the
+       1,000 ps input budget. Registering the setup would remove it.
+   * - ``mtc_decomp``, ``u_seq_queue.read_ptr_q`` to the page RAM read
+       addresses and ``u_exec.x2_base_q`` and ``x2_sel_q``, -698 to -438 ps
+     - The sequence at the queue head is read, planned and turned into
+       even and odd bank addresses in one cycle.
    * - ``mtc_alloc``, ``req_i`` to ``req_ready_o``, -739 ps
      - The ready output is combinational from the request through a chain
        of carry logic (a class comparison), so the input-to-output budget of

@@ -136,7 +136,7 @@ models are in `syn/macros.v`.
 | `mtc_migrate` | 62,167 | 8,921 | none | +307 | 0 | 168 s |
 | `mtc_comp` | 90,975 | 27,105 | 60 `fakeregfile_128x64` | +399 | 0 | 466 s |
 | `mtc_alloc` | 97,204 | 12,231 | none | -739 | 415 | 445 s |
-| `mtc_decomp` | not finished | | | | | |
+| `mtc_decomp` | 156,306 | 26,668 | 28 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | -1,820 | 517 | 943 s |
 | `mtc_host` | not finished | | | | | |
 | `mtc_meta` | not finished | | | | | over an hour |
 | `mtc_top` | not finished | | | | | |
