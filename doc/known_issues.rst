@@ -77,7 +77,7 @@ synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget.
      - The CRC of a whole far beat is one chain of about 70 XOR gates,
        because ``mtc_crc32`` is written as a bit-serial loop over 32 bytes
        and mapping does not rebalance it. The matrix form that the
-       compressor uses would give a tree about 9 gates deep.
+       compressor uses should give a tree about 9 gates deep.
    * - ``mtc_decomp``, ``u_stream.state_q`` to ``u_stream.state_q``,
        -1,812 ps
      - The same loop, run over the 32 zero bytes of the state shift and
