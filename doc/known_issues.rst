@@ -15,22 +15,10 @@ Missed targets
 
    * - Item
      - Reason and best figure
-   * - Far-page latency with a metadata miss (``top_perf_far_latency``)
-     - The last line of an ``LZ4_compress_default`` page returns its first
-       beat at most 437 cycles after AR (median 419) with a metadata miss,
-       against 420. With a hit it is at most 413 (median 353), within the
-       target. The miss pays about 70 cycles for the fill before the job
-       starts, and the decoder takes up to 343 cycles from the first far beat
-       to the last line (``make test``, ``decomp_latency`` and
-       ``top_perf_far_latency``).
-   * - Compressor rate
-     - A page alone takes a median of 554 cycles from its first line to its
-       result (maximum 950 on dense pages with about one match per cycle),
-       against 512 at 8 input bytes per cycle. Back to back, about 640 cycles
-       a page (``comp_ratio``).
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
-       most 717 cycles (``top_perf_far_latency``). No target is set for it.
+       most 593 cycles (``make test``, ``top_perf_far_latency``). No target
+       is set for it.
    * - Coverage
      - No coverage figure has been measured. ``make coverage`` exists, but
        the line-coverage build of the top-level bench did not finish
@@ -46,19 +34,38 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_perf_far_latency``
-     - The metadata-miss case above.
-   * - ``top_save_restore_live``
-     - Flush, allocator save, reset and restore with live pages work (every
-       page reads back, free frames match, demotions follow with no
-       allocator fault), but the bitmap audit after the save finds the bit
-       of class-0 slot 11 set for a slot no page owns. The cause is not yet
-       known.
-   * - ``top_zero_pages_bitmap``
-     - The bench's bitmap audit after a flush expects a bit only for slots
-       that pages own, while the allocator section now also sets the bits of
-       slots waiting in the prefetch. The audit has to move after a save or
-       learn the prefetch rule.
+   * - ``top_race_sweep_demand_s1`` to ``_s3``
+     - Host reads of referenced FAR pages while the sweep promotes the same
+       pages fire the ``StartStable`` assertions of the decoder and of the
+       migration engine's stream control together, between 1,200 and 2,100
+       cycles into the run. In the traced case (seed 1) all four far IDs had
+       streams in flight. It happens on every seed tried, also with no host
+       writes (``+write_percent=0``).
+   * - ``top_alloc_shared_slot_back_to_back``
+     - Two FAR entries name one far slot and are read one after the other. The
+       second promotion starts while the first one's slot is still on its way
+       back, and the ``SlotHeldOnce`` assertion of the migration engine fires
+       instead of the allocator logging ``ErrAllocDoubleFree``. A damaged table
+       is untrusted input, so this must end as a logged fault. With 3,000 idle
+       cycles between the reads the double free is logged and dropped as
+       specified (``top_alloc_ring_faults``).
+   * - ``top_bw_cap_slow``, ``top_bw_cap_fast``
+     - The tests count every near and far burst of a background job at its
+       address handshake, and expect at most ``BW_BYTES`` plus ``BW_BURST``
+       bytes in any 1,024 cycles. At 1,024 and 8,192 bytes a window held
+       19,584 bytes (12,288 near, 7,296 far) against 9,216, and at 8,192 and
+       8,192 it held 21,184 (12,288 near, 8,896 far) against 16,384. Each port
+       alone stays within the bound. The interface specification does not say
+       which bytes the cap counts or how background traffic is told apart at
+       the ports, so either that rule is added or the design caps both ports
+       together.
+   * - ``comp_synthetic_rate``
+     - Literals are packed only once the match that ends their run has been
+       found, at 16 bytes a cycle, so a long literal run that ends late in
+       the page is still being packed after the scan. Pages of 3,500 to 3,552
+       random bytes before a repeating tail take up to 689 cycles against the
+       bound of 568. Every corpus page meets the bound (``make test``,
+       ``comp_ratio``: worst 564 cycles alone, 562 back to back).
 
 Failing timing paths
 --------------------
@@ -116,22 +123,60 @@ Open weaknesses
 
    * - Item
      - Reason
-   * - Mutants not killed
-     - Five rows of the mutant table (1, 10, 22, 27, 28) survive their tests.
-       Each is a gap in a bench, described in ``dv/mutants_open.txt``. Two
-       more are waived as equivalent in use and one is proved equivalent.
+   * - Allocator and migration timing
+     - The allocator's answer sector, free-frame count and refill head, and
+       the bandwidth cap's sums, were restructured for 2,500 ps by reading
+       the logic. No timing run of these units has confirmed them.
+   * - Slot ownership check
+     - The migration engine's ``SlotHeldOnce`` check counts a promotion's
+       old far slot as held until its unlock is sent, although the slot is
+       freed a few steps earlier. A slot handed out again in between would
+       fail the check without any fault. No run has shown it.
+   * - Compressor drops
+     - The match finder drops hits while it trails the scan, which costs
+       compression on dense pages. Over the corpus 24 pages that
+       ``LZ4_compress_default`` fits in 7 sectors stay NEAR as incompressible
+       (``make test``, ``comp_ratio``).
+   * - Compressor timing
+     - A run of ``mtc_comp`` alone outside the make targets (Yosys and ABC at
+       the slow corner, global placement and ``repair_design`` in OpenROAD,
+       no timing repair) failed 2,500 ps by up to 3.7 ns. Every worst path
+       runs from a window slot select of the match finder through the hit
+       pick to the read address of the page buffer macros, with long buffer
+       chains on the slot select. That run had a two-word priority pick. The
+       pick now spans one word, which shortens the path, but this has not
+       been timed again and the path must be pipelined or the slot select
+       registered before sign-off.
    * - Top-level fuzzing
-     - Corruption at the top level is directed: 64 malformed stored streams
-       (``top_far_malformed``), far-tier bit flips and SLVERR in flight
-       (``top_far_bitflip``, ``top_far_slverr_last``) and damaged entries
-       (``top_meta_*``). No random test yet mixes entry and beat corruption
-       in flight with host traffic.
+     - ``top_corrupt_random`` mixes entry, fill, far-beat and near-read
+       corruption with host traffic and the sweep on four seeds, and
+       ``make soak`` runs it longer. It injects no SLVERR on write responses
+       of either tier, because the model cannot yet follow the lines of a
+       multi-line write that did land.
+   * - Host near SLVERR reports
+     - The specification does not say whether a host read with several
+       failed lines gives one ``ErrHostNearSlverr`` report or one per line.
+       The design gives one per read (6 reports for 10 failed lines on seed
+       2 of ``top_corrupt_random``), and the test accepts anything from one
+       per read to one per failed line.
+   * - Far-page latency margin
+     - The last line of an ``LZ4_compress_default`` page returns its first
+       beat at most 413 cycles after AR with a metadata miss (median 409)
+       and 344 with a hit, against 420. The miss spends 66 cycles to the
+       fill, 8 to the far AR, 61 to the first far beat, up to 276 decoding
+       and 2 to R (``make test``, ``top_perf_far_latency``). The same test
+       run with 23 pages of each class instead of 16 (``+pages=23``) reaches
+       416, so the margin is a few cycles. The decoder needs 256 cycles at 16 bytes a
+       cycle, and took at most 277 from the first beat to the last line over
+       504 corpus pages (``decomp_latency``).
    * - Decoder worst case
-     - A second or third sequence merged into one beat cannot copy from bytes
-       produced in that beat, so offset-1 streams run at one sequence a
-       cycle. The worst stream seen (1,021 four-byte matches at offset 1)
-       ends 1,032 cycles after its start, so the 1,200-cycle bound holds only
-       while the far latency stays under about 150 cycles.
+     - The slowest legal streams (zero-literal four-byte matches at offsets
+       1 to 15, and at offset 1 throughout) end 355 cycles after their first
+       beat in the decoder bench, within the 990 cycles the decoder keeps of
+       the 1,200-cycle bound (``make test``, ``decomp_worst``). Read at the
+       top level with a metadata miss at 60 cycles of near and far latency,
+       the last line of either stream returns 490 cycles after AR
+       (``top_worst_streams``).
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
@@ -139,6 +184,21 @@ Open weaknesses
    * - Retry backstop
      - The tracker's waiters share one backstop timer and re-issue between
        one and two ``RETRY_BACKSTOP`` periods after they start waiting.
+   * - Host write buffer area
+     - The write buffer (64 lines of data and strobes, 36,864 bits) sits
+       on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
+       and ``host_ram`` checks that tiling against a reference array in
+       simulation. Its area and timing in the flow have not been measured.
+   * - Tracker and metadata timing
+     - The tracker compares a new AR or AW with every tracker in its
+       handshake cycle and keeps the result with the staged request, so the
+       allocation cycle no longer carries the hazard compares. The same-ID
+       predecessor search, the oldest-first picks and the lookup request into
+       metadata stage 0 still share that cycle, and metadata stage 1 (tag
+       compare, flag and lock lookups, MSHR and victim matches and the
+       decision) is not pipelined further. A metadata hit already uses all 6
+       cycles the target allows (``top_perf_hit_latency``), so a stage added
+       on the hit path would miss it. Neither unit has a timing figure yet.
    * - Metadata flag arrays
      - The valid, dirty, referenced, incompressible and PLRU flags of the
        1,024 cache sets are 19,456 flops outside the RAM wrappers, read
@@ -149,10 +209,6 @@ Open weaknesses
        single-cycle clear and the scan port, and reading the other flags from
        a register-file RAM in stage 0 with a bypass of the last write, would
        remove most of them.
-   * - Reset gating
-     - The host port gates its valid and ready outputs with ``rst_ni``
-       directly, so those outputs have a combinational path from the reset
-       input.
    * - Formatting
      - Not every file has been run through Verible's formatter.
 

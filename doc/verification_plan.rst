@@ -30,6 +30,10 @@ Benches
    * - ``dv/tb/meta``
      - ``mtc_meta`` alone with a near memory model
      - a model of the table and the cache rules
+   * - ``dv/tb/host``
+     - ``mtc_host`` alone with a metadata responder and a near memory model,
+       and the write buffer RAM on the register-file macro models
+     - byte-level reference memory, a reference array for the RAM
    * - ``dv/tb/infra``
      - FIFO, CRC-32, SECDED codec, near-port arbiter
      - table-driven CRC, scoreboards
@@ -60,6 +64,31 @@ The reference model checks these in every top-level test:
 * Responses of one ID come back in order, and R beats of different reads are
   never interleaved.
 
+Random corruption
+-----------------
+
+``corrupt_random`` runs host traffic over NEAR, ZERO and FAR pages with the
+sweep on while the testbench corrupts what the block must not trust. It
+damages metadata entries in the table (one or two bit flips, or a valid
+codeword whose fields fail the fill checks), flips bits in fill beats, fails
+whole fills with SLVERR, damages far beats of stored streams (a bit flip, or
+SLVERR in mid-burst or on the last beat, on every read or on the first only),
+and answers SLVERR to some host reads of frames and to the first line of some
+demotion reads. Each kind of corruption is given pages of its own, so every
+poisoned beat and every log entry can be traced to exactly one cause.
+
+A damaged entry may never be read, so a report is accepted only for damage
+that a fill beat carried, and at most once per damage. Damage placed before
+the block starts must be reported once its page is filled. At the end we stop
+the sweep, flush the cache, and force every damaged entry still in the table
+through a fill of its own, which must report it exactly once. The pages with
+damaged streams are then read alone, and each must end within 1,200 cycles of
+AR and have exactly one stream error logged. Every counter must equal the
+number of log entries of its codes, the log must not overflow, no job may
+reach its watchdog, and every page with a logged stream or entry error must be
+QUARANTINED in the table. ``make soak`` runs the same test on many seeds for
+longer.
+
 Cover points
 ------------
 
@@ -79,6 +108,8 @@ Cover points
    * - single-bit and double-bit entry errors, fill SLVERR, write-back SLVERR with a newer victim of the same page
      - top, meta
    * - every decoder error code, offsets 1 to 15 crossing a 16-byte beat, overlapping copies at offset 1
+     - decomp
+   * - three sequences merged into one beat, each copying bytes produced earlier in that beat
      - decomp
    * - far SLVERR on the last beat of a stream, far bit flips
      - decomp, top
@@ -109,6 +140,16 @@ models.
      - one job, the page comes near once
    * - a host write between compression and commit of a demotion, for a compressible, an all-zero and an incompressible page
      - the demotion aborts, the page stays NEAR, the write is kept
+   * - sweep promotions of 48 referenced FAR pages while host reads and writes reach the same pages at random times
+     - every page is promoted exactly once, no frame or slot is lost
+   * - host writes at random times and aimed at demotions under way, with a slow far tier
+     - at least one demotion aborts, no committed stream lacks a write
+   * - a demotion storm with far regions of three and four slots in classes 1 and 2, under host traffic
+     - the dropped demotions are counted in ``EMPTY_RING``, the pages stay NEAR and read back, and the sweep fills the slots again once promotions free them
+   * - rings restored with a repeated slot, indices past the region and above the bump pointer, a word with bits 31:29 set and a slot that a page owns, and two FAR entries naming one slot
+     - each fault is logged once with its code and slot and the slot is dropped, and after a save the rings, the bitmap and the table give no slot to two owners
+   * - a background-heavy load at several ``BW_BYTES`` and ``BW_BURST`` settings, zero included, with demand reads in the same run
+     - background bytes at the ports stay within the bucket in every 1,024-cycle window, and demand reads are not held
    * - far SLVERR on the last beat of a stream while the near model reorders the frame writes
      - poison, log, page QUARANTINED, the new frame is never reused while a write to it is outstanding
    * - a job watchdog ending with a frame write outstanding, a release command racing a held host write
@@ -135,6 +176,10 @@ models.
      - every page reads back, no frame or slot is handed out twice
    * - a full near tier, host reads of many FAR pages and a write to a FAR page
      - reads are served, the write completes once demotion frees a frame
+   * - eight reads of one NEAR, FAR or ZERO page waiting on a fill that brings a double-bit entry error
+     - every beat poisoned, the write answers SLVERR, no far read, one log entry with its syndrome and one count per page
+   * - far pages stored as nothing but minimum sequences, at offsets 1 to 15 and at offset 1 throughout, read with a metadata miss at 60 cycles of near and far latency
+     - the last line within 1,200 cycles of AR, with the data liblz4 decodes
 
 Targets
 -------
@@ -158,7 +203,11 @@ Targets
      - ends within 1,200 cycles
      - ``make test`` (decomp, top)
    * - compressed size over the corpus
-     - at most 1.25 times ``LZ4_compress_default``
+     - at most 1.25 times ``LZ4_compress_default``, alone and back to back
+     - ``make test`` (comp)
+   * - compressor rate on every corpus page
+     - 8 input bytes a cycle, so at most 512 cycles plus the pipeline depth
+       from first line to result alone, and from result to result back to back
      - ``make test`` (comp)
    * - fuzzed streams
      - 200,000 with no hang, no out-of-buffer write, no data after an error,

@@ -1,5 +1,4 @@
 // One-read one-write RAM wrapper with a bit write mask, read data registered
-// one cycle after the address
 module mtc_ram_1r1w_mask #(
   parameter int unsigned Width = 64,
   parameter int unsigned Depth = 64
@@ -18,8 +17,8 @@ module mtc_ram_1r1w_mask #(
   localparam int unsigned AddrW = $clog2(Depth);
 
 `ifdef SYNTHESIS
-  // Arrays over 4,096 bits are tiled from the register-file macros, whose
-  // write mask takes ours. Smaller ones stay as flops.
+  // Arrays over 4,096 bits are tiled from the register-file macros, which
+  // take the mask bit for bit. Smaller ones stay as flops.
   localparam bit UseMacro = (Width * Depth) > 4096;
   localparam int unsigned MacroDepth = (Depth > 64) ? 128 : 64;
   localparam int unsigned MacroWidth = 64;
@@ -27,6 +26,7 @@ module mtc_ram_1r1w_mask #(
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned PadW = Columns * MacroWidth - Width;
 
   if (UseMacro) begin : g_macro
     logic [Rows-1:0][Columns*MacroWidth-1:0] row_data;
@@ -36,8 +36,14 @@ module mtc_ram_1r1w_mask #(
     logic [RowW-1:0]                         read_row;
     logic [RowW-1:0]                         write_row;
 
-    assign write_wide = {{(Columns * MacroWidth - Width){1'b0}}, write_data_i};
-    assign mask_wide  = {{(Columns * MacroWidth - Width){1'b0}}, write_mask_i};
+    // Padding bits of the last column are never written
+    if (PadW > 0) begin : g_pad
+      assign write_wide = {{PadW{1'b0}}, write_data_i};
+      assign mask_wide  = {{PadW{1'b0}}, write_mask_i};
+    end else begin : g_no_pad
+      assign write_wide = write_data_i;
+      assign mask_wide  = write_mask_i;
+    end
 
     if (Rows > 1) begin : g_rows
       assign read_row  = read_addr_i[AddrW-1:MacroAddrW];
@@ -53,14 +59,21 @@ module mtc_ram_1r1w_mask #(
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
       for (genvar column = 0; column < Columns; column++) begin : g_column
+        logic [MacroWidth-1:0] column_mask;
+        logic                  column_write;
+
+        // A column with no mask bit set is not enabled at all
+        assign column_mask  = mask_wide[column*MacroWidth+:MacroWidth];
+        assign column_write = write_i && (write_row == RowW'(row)) && (column_mask != '0);
+
         if (MacroDepth == 128) begin : g_deep
           fakeregfile_128x64 u_macro (
             .wclk     (clk_i),
             .rclk     (clk_i),
-            .wen_in   (write_i && (write_row == RowW'(row))),
+            .wen_in   (column_write),
             .waddr_in (write_addr_i[MacroAddrW-1:0]),
             .wdata_in (write_wide[column*MacroWidth+:MacroWidth]),
-            .wmask_in (mask_wide[column*MacroWidth+:MacroWidth]),
+            .wmask_in (column_mask),
             .ren_in   (read_i && (read_row == RowW'(row))),
             .raddr_in (read_addr_i[MacroAddrW-1:0]),
             .rdata_out(row_data[row][column*MacroWidth+:MacroWidth])
@@ -69,10 +82,10 @@ module mtc_ram_1r1w_mask #(
           fakeregfile_64x64 u_macro (
             .wclk     (clk_i),
             .rclk     (clk_i),
-            .wen_in   (write_i && (write_row == RowW'(row))),
+            .wen_in   (column_write),
             .waddr_in (write_addr_i[MacroAddrW-1:0]),
             .wdata_in (write_wide[column*MacroWidth+:MacroWidth]),
-            .wmask_in (mask_wide[column*MacroWidth+:MacroWidth]),
+            .wmask_in (column_mask),
             .ren_in   (read_i && (read_row == RowW'(row))),
             .raddr_in (read_addr_i[MacroAddrW-1:0]),
             .rdata_out(row_data[row][column*MacroWidth+:MacroWidth])
@@ -89,10 +102,9 @@ module mtc_ram_1r1w_mask #(
     logic [Width-1:0] storage_q [Depth];
 
     always_ff @(posedge clk_i) begin
-      for (int unsigned bit_index = 0; bit_index < Width; bit_index++) begin
-        if (write_i && write_mask_i[bit_index]) begin
-          storage_q[write_addr_i][bit_index] <= write_data_i[bit_index];
-        end
+      if (write_i) begin
+        storage_q[write_addr_i] <= (storage_q[write_addr_i] & ~write_mask_i) |
+                                   (write_data_i & write_mask_i);
       end
     end
 

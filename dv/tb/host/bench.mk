@@ -10,5 +10,17 @@ bench-host: $(BUILD)/host/Vtb_host
 
 $(BUILD)/host/Vtb_host: $(HOST_SOURCES)
 	mkdir -p $(BUILD)/host
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
 	  -CFLAGS -O1 +incdir+rtl/common --top-module tb_host -Mdir $(BUILD)/host $(HOST_SOURCES)
+
+# Write buffer RAM tiled from the register-file macro models
+BENCHES += host_ram
+
+HOST_RAM_SOURCES := syn/macros.v rtl/common/mtc_ram_1r1w_mask.sv dv/tb/host/tb_host_ram.sv
+
+bench-host_ram: $(BUILD)/host_ram/Vtb_host_ram
+
+$(BUILD)/host_ram/Vtb_host_ram: $(HOST_RAM_SOURCES)
+	mkdir -p $(BUILD)/host_ram
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
+	  -DSYNTHESIS +incdir+rtl/common --top-module tb_host_ram -Mdir $(BUILD)/host_ram $(HOST_RAM_SOURCES)
