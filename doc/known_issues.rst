@@ -71,7 +71,9 @@ Failing timing paths
 --------------------
 
 Setup slack at the slow corner before placement, 2,500 ps, from ``make
-synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget.
+synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget. The
+allocator and decoder paths were found before the latest changes of those
+units, except the CRC paths, whose code has not changed since.
 
 .. list-table::
    :header-rows: 1

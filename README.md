@@ -144,7 +144,9 @@ models are in `syn/macros.v`.
 | `mtc_meta` | not finished | | | | | over an hour |
 | `mtc_top` | not finished | | | | | |
 
-Figures are from `make synth MTC_UNIT=...` on this design. Most of the time
+Figures are from `make synth MTC_UNIT=...`. Those of the allocator,
+compressor, decoder and migration engine were measured before their latest
+changes and are to be taken again. Most of the time
 is spent in technology mapping. That of `mtc_meta` did not finish within an
 hour, because its cache flags are 19,456 flops outside the RAM wrappers (see
 the known issues). The host write buffer now sits in nine `fakeregfile_64x64`
