@@ -136,7 +136,7 @@ models are in `syn/macros.v`.
 |---|---|---|---|---|---|---|
 | `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 | 23 s |
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
-| `mtc_migrate` | 62,167 | 8,921 | none | +307 | 0 | 168 s |
+| `mtc_migrate` | 63,968 | 9,110 | none | +313 | 0 | 161 s |
 | `mtc_comp` | 90,975 | 27,105 | 60 `fakeregfile_128x64` | +399 | 0 | 466 s |
 | `mtc_alloc` | 97,204 | 12,231 | none | -739 | 415 | 445 s |
 | `mtc_decomp` | 156,306 | 26,668 | 28 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | -1,820 | 517 | 943 s |
@@ -145,8 +145,8 @@ models are in `syn/macros.v`.
 | `mtc_top` | not finished | | | | | |
 
 Figures are from `make synth MTC_UNIT=...`. Those of the allocator,
-compressor, decoder and migration engine were measured before their latest
-changes and are to be taken again. Most of the time
+compressor and decoder were measured before their latest changes and are to
+be taken again. Most of the time
 is spent in technology mapping. That of `mtc_meta` did not finish within an
 hour, because its cache flags are 19,456 flops outside the RAM wrappers (see
 the known issues). The host write buffer now sits in nine `fakeregfile_64x64`
