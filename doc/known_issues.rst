@@ -72,8 +72,8 @@ Failing timing paths
 
 Setup slack at the slow corner before placement, 2,500 ps, from ``make
 synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget. The
-allocator and decoder paths were found before the latest changes of those
-units, except the CRC paths, whose code has not changed since.
+decoder paths were found before its latest changes, except the CRC paths,
+whose code has not changed since.
 
 .. list-table::
    :header-rows: 1
@@ -99,18 +99,20 @@ units, except the CRC paths, whose code has not changed since.
        addresses and ``u_exec.x2_base_q`` and ``x2_sel_q``, -698 to -438 ps
      - The sequence at the queue head is read, planned and turned into
        even and odd bank addresses in one cycle.
-   * - ``mtc_alloc``, ``req_i`` to ``req_ready_o``, -739 ps
+   * - ``mtc_alloc``, ``req_i`` to ``req_ready_o``, -817 ps
      - The ready output is combinational from the request through a chain
        of carry logic (a class comparison), so the input-to-output budget of
        450 ps is far exceeded.
-   * - ``mtc_alloc``, ``cfg_i`` to ``free_ready_o``, -622 ps
+   * - ``mtc_alloc``, ``cfg_i`` to ``free_ready_o``, -761 ps
      - Also combinational from input to output, through arithmetic on the
        layout registers.
-   * - ``mtc_alloc``, ``cfg_i`` to ``ring_count_q``, ``head_q``, ``bump_q``,
-       ``free_inbound_q`` and ``u_layout.ring_line_o``, -130 to -36 ps
-     - Ring and bitmap addresses are computed from the layout registers in
-       the same cycle as the pointer update. The layout registers only change
-       while the block is disabled, so the sums could be registered.
+   * - ``mtc_alloc``, ``cfg_i`` to ``bump_q``, ``ring_count_q``,
+       ``free_inbound_q``, ``rsp_o``, ``u_refill`` and the ring and bitmap
+       lines of ``u_layout``, -299 to -184 ps
+     - Ring and bitmap addresses and slot limits are computed from the
+       layout registers in the same cycle as the pointer update. The layout
+       registers only change while the block is disabled, so the sums could
+       be registered.
    * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
        ``src_rsp_o``, -20 ps
      - The arbiter selects the request combinationally from its inputs to

@@ -138,15 +138,14 @@ models are in `syn/macros.v`.
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
 | `mtc_migrate` | 63,968 | 9,110 | none | +313 | 0 | 161 s |
 | `mtc_comp` | 90,975 | 27,105 | 60 `fakeregfile_128x64` | +399 | 0 | 466 s |
-| `mtc_alloc` | 97,204 | 12,231 | none | -739 | 415 | 445 s |
+| `mtc_alloc` | 96,969 | 12,166 | none | -817 | 391 | 465 s |
 | `mtc_decomp` | 156,306 | 26,668 | 28 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | -1,820 | 517 | 943 s |
 | `mtc_host` | not finished | | | | | |
 | `mtc_meta` | not finished | | | | | over an hour |
 | `mtc_top` | not finished | | | | | |
 
-Figures are from `make synth MTC_UNIT=...`. Those of the allocator,
-compressor and decoder were measured before their latest changes and are to
-be taken again. Most of the time
+Figures are from `make synth MTC_UNIT=...`. Those of the compressor and
+decoder were measured before their latest changes and are to be taken again. Most of the time
 is spent in technology mapping. That of `mtc_meta` did not finish within an
 hour, because its cache flags are 19,456 flops outside the RAM wrappers (see
 the known issues). The host write buffer now sits in nine `fakeregfile_64x64`
