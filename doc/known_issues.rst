@@ -72,8 +72,7 @@ Failing timing paths
 
 Setup slack at the slow corner before placement, 2,500 ps, from ``make
 synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget. The
-decoder paths were found before its latest changes, except the CRC paths,
-whose code has not changed since.
+decoder paths were found before its latest changes.
 
 .. list-table::
    :header-rows: 1
@@ -82,15 +81,11 @@ whose code has not changed since.
    * - Path
      - Reason
    * - ``mtc_decomp``, ``u_stream.crc_data_q`` to ``u_stream.fold_crc_q``,
-       -1,820 ps
-     - The CRC of a whole far beat is one chain of about 70 XOR gates,
-       because ``mtc_crc32`` is written as a bit-serial loop over 32 bytes
-       and mapping does not rebalance it. The matrix form that the
-       compressor uses should give a tree about 9 gates deep.
-   * - ``mtc_decomp``, ``u_stream.state_q`` to ``u_stream.state_q``,
-       -1,812 ps
-     - The same loop, run over the 32 zero bytes of the state shift and
-       the eight bytes of the tail engine.
+       -1,820 ps, and ``u_stream.state_q`` to itself, -1,812 ps
+     - The full-beat CRC and the state shift were bit-serial loops over 32
+       bytes, about 70 XOR gates deep. Both are now balanced XOR matrices,
+       which have not been timed yet. The eight-byte tail engine still uses
+       the serial loop of ``mtc_crc32``.
    * - ``mtc_decomp``, ``setup_i`` to ``u_parser`` registers (``seq_o``,
        ``err_q``, ``ip_q``, ``op_q``, ``state_q``), -1,282 to -637 ps
      - The parser acts on the setup input in the cycle it arrives, after the
