@@ -148,12 +148,13 @@ models are in `syn/macros.v`.
 | `mtc_top` | not finished | | | | | |
 
 Figures are from `make synth MTC_UNIT=...`. Those of the compressor and
-decoder were measured before their latest changes and are to be taken again. Most of the time
-is spent in technology mapping. That of `mtc_meta` did not finish within an
-hour, because its cache flags are 19,456 flops outside the RAM wrappers (see
-the known issues). The host write buffer now sits in nine `fakeregfile_64x64`
-macros behind a masked RAM wrapper, which took the host port from about
-300,000 to 222,000 generic gates before mapping. A unit's ports carry the
+decoder were measured before their latest changes and are to be taken again.
+Most of the time is spent in technology mapping. That of `mtc_meta` did not
+finish within an hour, because its cache flags are 19,456 flops outside the
+RAM wrappers (see the known issues). Moving the host write buffer from 64
+byte lanes in flops to nine `fakeregfile_64x64` macros behind a masked RAM
+wrapper took the host port from about 300,000 to 222,000 generic gates before
+mapping, which did not finish either. A unit's ports carry the
 same 40% budget as the block's, so a combinational path from an input to an
 output of a unit has only 450 ps. The failing paths are listed in the known
 issues.
