@@ -154,7 +154,7 @@ finish within an hour, because its cache flags are 19,456 flops outside the
 RAM wrappers (see the known issues). Moving the host write buffer from 64
 byte lanes in flops to nine `fakeregfile_64x64` macros behind a masked RAM
 wrapper took the host port from about 300,000 to 222,000 generic gates before
-mapping, which did not finish either. A unit's ports carry the
+mapping. That mapping was stopped, unfinished, after 20 minutes. A unit's ports carry the
 same 40% budget as the block's, so a combinational path from an input to an
 output of a unit has only 450 ps. The failing paths are listed in the known
 issues.
