@@ -108,6 +108,12 @@ decoder paths were found before its latest changes.
        layout registers in the same cycle as the pointer update. The layout
        registers only change while the block is disabled, so the sums could
        be registered.
+   * - ``mtc_comp``, ``u_pagebuf.page_half_o`` to the page buffer read
+       addresses and enables and to ``u_match.source_q``, ``issue_src_q``
+       and ``cmp_offset_q``, -151 to -55 ps
+     - The page half flop selects the bank of every match read and its
+       source in the same cycle as the address arithmetic, with a fan-out
+       of 48 macro address pins.
    * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
        ``src_rsp_o``, -20 ps
      - The arbiter selects the request combinationally from its inputs to

@@ -140,15 +140,15 @@ models are in `syn/macros.v`.
 | `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 | 23 s |
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
 | `mtc_migrate` | 63,968 | 9,110 | none | +313 | 0 | 161 s |
-| `mtc_comp` | 90,975 | 27,105 | 60 `fakeregfile_128x64` | +399 | 0 | 466 s |
+| `mtc_comp` | 125,377 | 32,161 | 64 `fakeregfile_128x64` | -151 | 103 | 682 s |
 | `mtc_alloc` | 96,969 | 12,166 | none | -817 | 391 | 465 s |
 | `mtc_decomp` | 156,306 | 26,668 | 28 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | -1,820 | 517 | 943 s |
 | `mtc_host` | not finished | | | | | |
 | `mtc_meta` | not finished | | | | | over an hour |
 | `mtc_top` | not finished | | | | | |
 
-Figures are from `make synth MTC_UNIT=...`. Those of the compressor and
-decoder were measured before their latest changes and are to be taken again.
+Figures are from `make synth MTC_UNIT=...`. Those of the decoder were
+measured before its latest changes and are to be taken again.
 Most of the time is spent in technology mapping. That of `mtc_meta` did not
 finish within an hour, because its cache flags are 19,456 flops outside the
 RAM wrappers (see the known issues). Moving the host write buffer from 64
