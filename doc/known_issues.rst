@@ -71,7 +71,8 @@ Failing timing paths
 --------------------
 
 Setup slack at the slow corner before placement, 2,500 ps, from ``make
-synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget.
+synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget. The
+decoder paths were found before its latest changes.
 
 .. list-table::
    :header-rows: 1
@@ -79,18 +80,40 @@ synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget.
 
    * - Path
      - Reason
-   * - ``mtc_alloc``, ``req_i`` to ``req_ready_o``, -739 ps
+   * - ``mtc_decomp``, ``u_stream.crc_data_q`` to ``u_stream.fold_crc_q``,
+       -1,820 ps, and ``u_stream.state_q`` to itself, -1,812 ps
+     - The full-beat CRC and the state shift were bit-serial loops over 32
+       bytes, about 70 XOR gates deep. Both are now balanced XOR matrices,
+       which have not been timed yet. The eight-byte tail engine still uses
+       the serial loop of ``mtc_crc32``.
+   * - ``mtc_decomp``, ``setup_i`` to ``u_parser`` registers (``seq_o``,
+       ``err_q``, ``ip_q``, ``op_q``, ``state_q``), -1,282 to -637 ps
+     - The parser acts on the setup input in the cycle it arrives, after the
+       1,000 ps input budget. Registering the setup would remove it.
+   * - ``mtc_decomp``, ``u_seq_queue.read_ptr_q`` to the page RAM read
+       addresses and ``u_exec.x2_base_q`` and ``x2_sel_q``, -698 to -438 ps
+     - The sequence at the queue head is read, planned and turned into
+       even and odd bank addresses in one cycle.
+   * - ``mtc_alloc``, ``req_i`` to ``req_ready_o``, -817 ps
      - The ready output is combinational from the request through a chain
        of carry logic (a class comparison), so the input-to-output budget of
        450 ps is far exceeded.
-   * - ``mtc_alloc``, ``cfg_i`` to ``free_ready_o``, -622 ps
+   * - ``mtc_alloc``, ``cfg_i`` to ``free_ready_o``, -761 ps
      - Also combinational from input to output, through arithmetic on the
        layout registers.
-   * - ``mtc_alloc``, ``cfg_i`` to ``ring_count_q``, ``head_q``, ``bump_q``,
-       ``free_inbound_q`` and ``u_layout.ring_line_o``, -130 to -36 ps
-     - Ring and bitmap addresses are computed from the layout registers in
-       the same cycle as the pointer update. The layout registers only change
-       while the block is disabled, so the sums could be registered.
+   * - ``mtc_alloc``, ``cfg_i`` to ``bump_q``, ``ring_count_q``,
+       ``free_inbound_q``, ``rsp_o``, ``u_refill`` and the ring and bitmap
+       lines of ``u_layout``, -299 to -184 ps
+     - Ring and bitmap addresses and slot limits are computed from the
+       layout registers in the same cycle as the pointer update. The layout
+       registers only change while the block is disabled, so the sums could
+       be registered.
+   * - ``mtc_comp``, ``u_pagebuf.page_half_o`` to the page buffer read
+       addresses and enables and to ``u_match.source_q``, ``issue_src_q``
+       and ``cmp_offset_q``, -151 to -55 ps
+     - The page half flop selects the bank of every match read and its
+       source in the same cycle as the address arithmetic, with a fan-out
+       of 48 macro address pins.
    * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
        ``src_rsp_o``, -20 ps
      - The arbiter selects the request combinationally from its inputs to

@@ -139,20 +139,22 @@ models are in `syn/macros.v`.
 |---|---|---|---|---|---|---|
 | `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 | 23 s |
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
-| `mtc_migrate` | 62,167 | 8,921 | none | +307 | 0 | 168 s |
-| `mtc_comp` | 90,975 | 27,105 | 60 `fakeregfile_128x64` | +399 | 0 | 466 s |
-| `mtc_alloc` | 97,204 | 12,231 | none | -739 | 415 | 445 s |
-| `mtc_decomp` | not finished | | | | | |
+| `mtc_migrate` | 63,968 | 9,110 | none | +313 | 0 | 161 s |
+| `mtc_comp` | 125,377 | 32,161 | 64 `fakeregfile_128x64` | -151 | 103 | 682 s |
+| `mtc_alloc` | 96,969 | 12,166 | none | -817 | 391 | 465 s |
+| `mtc_decomp` | 156,306 | 26,668 | 28 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | -1,820 | 517 | 943 s |
 | `mtc_host` | not finished | | | | | |
 | `mtc_meta` | not finished | | | | | over an hour |
 | `mtc_top` | not finished | | | | | |
 
-Figures are from `make synth MTC_UNIT=...` on this design. Most of the time
-is spent in technology mapping. That of `mtc_meta` did not finish within an
-hour, because its cache flags are 19,456 flops outside the RAM wrappers (see
-the known issues). The host write buffer now sits in nine `fakeregfile_64x64`
-macros behind a masked RAM wrapper, which took the host port from about
-300,000 to 222,000 generic gates before mapping. A unit's ports carry the
+Figures are from `make synth MTC_UNIT=...`. Those of the decoder were
+measured before its latest changes and are to be taken again.
+Most of the time is spent in technology mapping. That of `mtc_meta` did not
+finish within an hour, because its cache flags are 19,456 flops outside the
+RAM wrappers (see the known issues). Moving the host write buffer from 64
+byte lanes in flops to nine `fakeregfile_64x64` macros behind a masked RAM
+wrapper took the host port from about 300,000 to 222,000 generic gates before
+mapping. That mapping was stopped, unfinished, after 20 minutes. A unit's ports carry the
 same 40% budget as the block's, so a combinational path from an input to an
 output of a unit has only 450 ps. The failing paths are listed in the known
 issues.
