@@ -74,13 +74,16 @@ Open weaknesses
    * - Compressor timing
      - A run of ``mtc_comp`` alone outside the make targets (Yosys and ABC at
        the slow corner, global placement and ``repair_design`` in OpenROAD,
-       no timing repair) failed 2,500 ps by up to 3.7 ns. Every worst path
-       runs from a window slot select of the match finder through the hit
-       pick to the read address of the page buffer macros, with long buffer
-       chains on the slot select. That run had a two-word priority pick. The
-       pick now spans one word, which shortens the path, but this has not
-       been timed again and the path must be pipelined or the slot select
-       registered before sign-off.
+       no timing repair) fails 2,500 ps by up to 3.7 ns. Every worst path
+       ends at the read address of the match finder's page buffer port. The
+       worst starts at a register and passes about 35 gates plus buffer
+       chains, and its stages were not traced because the netlist was
+       flattened without names. The loop from the page buffer read data
+       through the
+       compare and the chain pick back to the next read address fails by
+       1.5 ns. The chain has to be split over two cycles, or its reads
+       predicted, before sign-off. The figures are not sign-off figures,
+       because the resizer only buffered the nets and did not repair timing.
    * - Top-level fuzzing
      - Corruption at the top level is directed: 64 malformed stored streams
        (``top_far_malformed``), far-tier bit flips and SLVERR in flight
