@@ -120,18 +120,17 @@ Open weaknesses
        ``LZ4_compress_default`` fits in 7 sectors stay NEAR as incompressible
        (``make test``, ``comp_ratio``).
    * - Compressor timing
-     - A run of ``mtc_comp`` alone outside the make targets (Yosys and ABC at
-       the slow corner, global placement and ``repair_design`` in OpenROAD,
-       no timing repair) fails 2,500 ps by up to 3.7 ns. Every worst path
-       ends at the read address of the match finder's page buffer port. The
-       worst starts at a register and passes about 35 gates plus buffer
-       chains, and its stages were not traced because the netlist was
-       flattened without names. The loop from the page buffer read data
-       through the
-       compare and the chain pick back to the next read address fails by
-       1.5 ns. The chain has to be split over two cycles, or its reads
-       predicted, before sign-off. The figures are not sign-off figures,
-       because the resizer only buffered the nets and did not repair timing.
+     - The ``mtc_comp`` row of the synthesis table in the README is from the
+       compressor before the rate changes (60 macros). The changed unit, with
+       its doubled output buffer (64 macros), has not been through ``make
+       synth``. A quick run outside the make targets (Yosys and ABC at the
+       slow corner, global placement and ``repair_design`` in OpenROAD, which
+       buffers high-fanout nets in long chains and does not repair timing)
+       reports up to 3.7 ns of negative slack, every worst path ending at the
+       read address of the match finder's page buffer port. It includes
+       1.5 ns on the loop from the page buffer read data through the compare
+       and the chain pick to the next read address. These figures are
+       pessimistic, but that loop is the path to check first.
    * - Top-level fuzzing
      - ``top_corrupt_random`` mixes entry, fill, far-beat and near-read
        corruption with host traffic and the sweep on four seeds, and
