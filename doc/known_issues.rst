@@ -143,15 +143,17 @@ Open weaknesses
        ``LZ4_compress_default`` fits in 7 sectors stay NEAR as incompressible
        (``make test``, ``comp_ratio``).
    * - Compressor timing
-     - A run of ``mtc_comp`` alone outside the make targets (Yosys and ABC at
-       the slow corner, global placement and ``repair_design`` in OpenROAD,
-       no timing repair) failed 2,500 ps by up to 3.7 ns. Every worst path
-       runs from a window slot select of the match finder through the hit
-       pick to the read address of the page buffer macros, with long buffer
-       chains on the slot select. That run had a two-word priority pick. The
-       pick now spans one word, which shortens the path, but this has not
-       been timed again and the path must be pipelined or the slot select
-       registered before sign-off.
+     - The ``mtc_comp`` row of the synthesis table in the README is from the
+       compressor before the rate changes (60 macros). The changed unit, with
+       its doubled output buffer (64 macros), has not been through ``make
+       synth``. A quick run outside the make targets (Yosys and ABC at the
+       slow corner, global placement and ``repair_design`` in OpenROAD, which
+       buffers high-fanout nets in long chains and does not repair timing)
+       reports up to 3.7 ns of negative slack, every worst path ending at the
+       read address of the match finder's page buffer port. It includes
+       1.5 ns on the loop from the page buffer read data through the compare
+       and the chain pick to the next read address. These figures are
+       pessimistic, but that loop is the path to check first.
    * - Top-level fuzzing
      - ``top_corrupt_random`` mixes entry, fill, far-beat and near-read
        corruption with host traffic and the sweep on four seeds, and
