@@ -120,6 +120,16 @@ stream's CRC has checked. After every frame write has its B the engine
 commits the page NEAR, queues the far slot for freeing and unlocks. With no
 free frame a read runs as a serve job and the page stays FAR.
 
+A demand job that finds both stream buffers taken, or that holds one behind
+another decode, takes a buffer from a background promotion. When the decoder
+has not yet accepted the promotion's start, the engine withdraws it. It
+drops the start's valid and asserts the decoder's withdraw input for that one
+cycle, since a start on offer must otherwise stay until it is accepted. A
+promotion that is already decoding is aborted when it reaches the front of
+the decode order instead. In both cases the page stays FAR and ``PREEMPT``
+counts the promotion. A job whose watchdog fires before its decode starts is
+withdrawn the same way.
+
 A demotion locks a NEAR page for the sweep, waits until the tracker has no
 write to the page outstanding, streams the frame into the compressor and
 then makes one conditional commit. If a host write set the lock's abort flag

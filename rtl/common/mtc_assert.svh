@@ -20,4 +20,10 @@
 `define MTC_ASSERT_STABLE(name, valid, ready, payload, clk, rst_n) \
   `MTC_ASSERT(name, (valid) && !(ready) |=> (valid) && $stable(payload), clk, rst_n)
 
+// The same for a handshake whose sender may take an offer back with an
+// explicit withdraw pulse in the following cycle
+`define MTC_ASSERT_STABLE_OR_WITHDRAWN(name, valid, ready, payload, withdraw, clk, rst_n) \
+  `MTC_ASSERT(name, (valid) && !(ready) |=> ((valid) && $stable(payload)) || (withdraw), clk, \
+              rst_n)
+
 `endif

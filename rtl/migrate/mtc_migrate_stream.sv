@@ -2,7 +2,8 @@
 // buffers to jobs (demand jobs first), set each one up and start its decode,
 // and steer decoded lines to the frame writer and forward lines to the
 // tracker. A background promotion that stands in the way of a demand job, and
-// any job whose watchdog fires, is aborted when its decode reaches the front.
+// any job whose watchdog fires, is withdrawn if the decoder has not taken its
+// start yet, and otherwise aborted when its decode reaches the front.
 module mtc_migrate_stream
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
@@ -29,6 +30,7 @@ module mtc_migrate_stream
     output stream_setup_t setup_o,
     output decode_start_t start_o,
     input  logic          start_ready_i,
+    output logic          withdraw_o,
     output logic          abort_o,
     input  decode_line_t  line_i,
     output logic          line_ready_o,
@@ -151,9 +153,12 @@ module mtc_migrate_stream
       .count_o()
   );
 
-  // A job marked before it was started gives its buffer back unstarted
-  assign start_drop = !start_queue_empty && marked_q[start_head];
-  assign start_pop  = !start_queue_empty && (start_drop || start_ready_i);
+  // A job marked before it was started gives its buffer back unstarted. Its
+  // start may already be on offer, so we take it back with a withdraw pulse
+  // in a cycle with no offer, and the decoder never sees a start vanish.
+  assign start_drop       = !start_queue_empty && marked_q[start_head];
+  assign start_pop        = !start_queue_empty && (start_drop || start_ready_i);
+  assign withdraw_o       = start_drop;
 
   always_comb begin
     start_o           = '0;
@@ -408,6 +413,8 @@ module mtc_migrate_stream
   `MTC_ASSERT(BufferOwnerConsistent,
               (owner_valid_q[0] && owner_valid_q[1]) |-> owner_job_q[0] != owner_job_q[1], clk_i,
               rst_ni)
-  `MTC_ASSERT_STABLE(StartStable, start_o.valid, start_ready_i, start_o, clk_i, rst_ni)
+  `MTC_ASSERT_STABLE_OR_WITHDRAWN(StartStable, start_o.valid, start_ready_i, start_o,
+                                 withdraw_o, clk_i, rst_ni)
+  `MTC_ASSERT(WithdrawWithoutOffer, withdraw_o |-> !start_o.valid, clk_i, rst_ni)
   `MTC_ASSERT(WriteLineStable, write_valid_o && !write_ready_i |=> write_valid_o, clk_i, rst_ni)
 endmodule

@@ -169,6 +169,7 @@ module mtc_top
   stream_beat_t  decomp_beat;
   decode_start_t decomp_start;
   logic          decomp_start_ready;
+  logic          decomp_withdraw;
   logic          decomp_abort;
   decode_line_t  decomp_line;
   logic          decomp_line_ready;
@@ -302,6 +303,7 @@ module mtc_top
     .beat_i       (decomp_beat),
     .start_i      (decomp_start),
     .start_ready_o(decomp_start_ready),
+    .withdraw_i   (decomp_withdraw),
     .abort_i      (decomp_abort),
     .line_o       (decomp_line),
     .line_ready_i (decomp_line_ready),
@@ -369,6 +371,7 @@ module mtc_top
     .decomp_beat_o       (decomp_beat),
     .decomp_start_o      (decomp_start),
     .decomp_start_ready_i(decomp_start_ready),
+    .decomp_withdraw_o   (decomp_withdraw),
     .decomp_abort_o      (decomp_abort),
     .decomp_line_i       (decomp_line),
     .decomp_line_ready_o (decomp_line_ready),

@@ -295,6 +295,7 @@ class Bench {
     dut_->setup_i = 0;
     for (int i = 0; i < 9; ++i) dut_->beat_i[i] = 0;
     dut_->start_i = 0;
+    dut_->withdraw_i = 0;
     dut_->abort_i = 0;
     dut_->line_ready_i = 1;
     dut_->fwd_ready_i = 1;

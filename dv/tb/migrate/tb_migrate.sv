@@ -54,6 +54,7 @@ module tb_migrate;
   stream_beat_t                    decomp_beat;
   decode_start_t                   decomp_start;
   logic                            decomp_start_ready;
+  logic                            decomp_withdraw;
   logic                            decomp_abort;
   decode_line_t                    decomp_line;
   logic                            decomp_line_ready;
@@ -99,6 +100,7 @@ module tb_migrate;
       .decomp_beat_o       (decomp_beat),
       .decomp_start_o      (decomp_start),
       .decomp_start_ready_i(decomp_start_ready),
+      .decomp_withdraw_o   (decomp_withdraw),
       .decomp_abort_o      (decomp_abort),
       .decomp_line_i       (decomp_line),
       .decomp_line_ready_o (decomp_line_ready),
