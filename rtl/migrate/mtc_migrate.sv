@@ -587,7 +587,6 @@ module mtc_migrate
   // Checks
   // ---------------------------------------------------------------------------
   logic [Jobs-1:0] holds_frame;
-  logic [Jobs-1:0] holds_old_slot;
   logic [Jobs-1:0] unlocking_q;
 
   // A job holds nothing once its unlock is sent, because the sweep may lock
@@ -607,9 +606,57 @@ module mtc_migrate
     for (int j = 0; j < Jobs; j++) begin
       holds_frame[j] = !unlocking_q[j] && (ctl[j].frame_valid
                                            || (ctl[j].active && ctl[j].kind == JobDemote));
-      holds_old_slot[j] = !unlocking_q[j] && ctl[j].active
-                        && (ctl[j].kind inside {JobPromoteRead, JobPromoteWrite, JobPromoteBg});
     end
+  end
+
+  // Slot ownership. Only slots the allocator has handed out are checked. A
+  // promotion's old slot comes from the table, and a damaged table can name
+  // one slot in two FAR entries or name a free slot, which the allocator
+  // then reports as a double free. The same free can hand a held slot out
+  // again, so a job stops counting as the holder once a free of its slot
+  // has reached the allocator. The allocator answers two cycles after it
+  // takes the slot from its prefetch, so a free in those cycles counts too.
+  localparam int unsigned FreeHistory = 2;
+
+  logic            slot_free_fire;
+  logic [Jobs-1:0] slot_freed_q;
+  logic [Jobs-1:0] holds_slot;
+
+  logic [FreeHistory-1:0]              free_seen_q;
+  logic [FreeHistory-1:0][SectorW-1:0] free_sector_q;
+  logic                                answer_freed;
+
+  assign slot_free_fire = alloc_free_o.valid && alloc_free_ready_i
+                       && (alloc_free_o.size_class != '0);
+
+  always_comb begin
+    answer_freed = slot_free_fire && (alloc_free_o.location == alloc_rsp_i.sector);
+    for (int k = 0; k < FreeHistory; k++) begin
+      if (free_seen_q[k] && free_sector_q[k] == alloc_rsp_i.sector) answer_freed = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_seen_q   <= '0;
+      free_sector_q <= '0;
+      slot_freed_q  <= '0;
+    end else begin
+      free_seen_q   <= {free_seen_q[FreeHistory-2:0], slot_free_fire};
+      free_sector_q <= {free_sector_q[FreeHistory-2:0], alloc_free_o.location};
+      for (int j = 0; j < Jobs; j++) begin
+        if (job_alloc_rsp[j].valid && alloc_rsp_i.size_class != '0) begin
+          slot_freed_q[j] <= answer_freed;
+        end else if (slot_free_fire && ctl[j].slot_valid
+                     && alloc_free_o.location == ctl[j].slot_sector) begin
+          slot_freed_q[j] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < Jobs; j++) holds_slot[j] = ctl[j].slot_valid && !slot_freed_q[j];
   end
 
   logic frame_shared;
@@ -622,13 +669,7 @@ module mtc_migrate
       for (int b = 0; b < Jobs; b++) begin
         if (a != b) begin
           if (holds_frame[a] && holds_frame[b] && ctl[a].frame == ctl[b].frame) frame_shared = 1'b1;
-          if (ctl[a].slot_valid && ctl[b].slot_valid && ctl[a].slot_sector == ctl[b].slot_sector) begin
-            slot_shared = 1'b1;
-          end
-          if (holds_old_slot[a] && holds_old_slot[b] && ctl[a].far_sector == ctl[b].far_sector) begin
-            slot_shared = 1'b1;
-          end
-          if (ctl[a].slot_valid && holds_old_slot[b] && ctl[a].slot_sector == ctl[b].far_sector) begin
+          if (holds_slot[a] && holds_slot[b] && ctl[a].slot_sector == ctl[b].slot_sector) begin
             slot_shared = 1'b1;
           end
         end
