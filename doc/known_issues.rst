@@ -33,37 +33,7 @@ Missed targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top_race_sweep_demand_s1`` to ``_s3``
-     - Host reads of referenced FAR pages while the sweep promotes the same
-       pages fire the ``StartStable`` assertions of the decoder and of the
-       migration engine's stream control together, between 1,200 and 2,100
-       cycles into the run. In the traced case (seed 1) all four far IDs had
-       streams in flight. It happens on every seed tried, also with no host
-       writes (``+write_percent=0``).
-   * - ``top_alloc_shared_slot_back_to_back``
-     - Two FAR entries name one far slot and are read one after the other. The
-       second promotion starts while the first one's slot is still on its way
-       back, and the ``SlotHeldOnce`` assertion of the migration engine fires
-       instead of the allocator logging ``ErrAllocDoubleFree``. A damaged table
-       is untrusted input, so this must end as a logged fault. With 3,000 idle
-       cycles between the reads the double free is logged and dropped as
-       specified (``top_alloc_ring_faults``).
-   * - ``top_bw_cap_slow``, ``top_bw_cap_fast``
-     - The tests count every near and far burst of a background job at its
-       address handshake, and expect at most ``BW_BYTES`` plus ``BW_BURST``
-       bytes in any 1,024 cycles. At 1,024 and 8,192 bytes a window held
-       19,584 bytes (12,288 near, 7,296 far) against 9,216, and at 8,192 and
-       8,192 it held 21,184 (12,288 near, 8,896 far) against 16,384. Each port
-       alone stays within the bound. The interface specification does not say
-       which bytes the cap counts or how background traffic is told apart at
-       the ports, so either that rule is added or the design caps both ports
-       together.
+No test is marked ``known`` at present.
 
 Failing timing paths
 --------------------
@@ -107,11 +77,22 @@ Open weaknesses
      - The allocator's answer sector, free-frame count and refill head, and
        the bandwidth cap's sums, were restructured for 2,500 ps by reading
        the logic. No timing run of these units has confirmed them.
-   * - Slot ownership check
-     - The migration engine's ``SlotHeldOnce`` check counts a promotion's
-       old far slot as held until its unlock is sent, although the slot is
-       freed a few steps earlier. A slot handed out again in between would
-       fail the check without any fault. No run has shown it.
+   * - Frame ownership check
+     - The migration engine's ``FrameHeldOnce`` check counts the frame that a
+       demotion reads from its NEAR entry, which comes from the table. Two
+       NEAR entries that name one frame would fire it while two demotions of
+       them run, although the allocator is meant to log the second free of
+       the frame as ``ALLOC_DOUBLE_FREE``. It should be restated like
+       ``SlotHeldOnce``, which covers only slots the allocator handed out. No
+       test damages NEAR entries this way.
+   * - Shared far slot handed out again
+     - When two FAR entries name one slot and a demotion is given the slot
+       between the two promotions' frees, the second free passes the
+       allocator's checks, because the slot's bitmap bit is set again. The
+       slot is then free while a page owns it. The second promotion must read
+       the stream before the demotion overwrites it, or its CRC fails and it
+       frees nothing. The allocator cannot tell such a free from a correct
+       one. No test reaches it.
    * - Top-level fuzzing
      - Corruption at the top level is directed: 64 malformed stored streams
        (``top_far_malformed``), far-tier bit flips and SLVERR in flight
