@@ -16,9 +16,9 @@ module mtc_ram_1r1w_mask #(
 
   localparam int unsigned AddrW = $clog2(Depth);
 
-`ifdef SYNTHESIS
   // Arrays over 4,096 bits are tiled from the register-file macros, which
   // take the mask bit for bit. Smaller ones stay as flops.
+`ifdef SYNTHESIS
   localparam bit UseMacro = (Width * Depth) > 4096;
   localparam int unsigned MacroDepth = (Depth > 64) ? 128 : 64;
   localparam int unsigned MacroWidth = 64;
@@ -27,8 +27,12 @@ module mtc_ram_1r1w_mask #(
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
   localparam int unsigned PadW = Columns * MacroWidth - Width;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
   if (UseMacro) begin : g_macro
+`ifdef SYNTHESIS
     logic [Rows-1:0][Columns*MacroWidth-1:0] row_data;
     logic [Columns*MacroWidth-1:0]           write_wide;
     logic [Columns*MacroWidth-1:0]           mask_wide;
@@ -95,8 +99,8 @@ module mtc_ram_1r1w_mask #(
     end
 
     assign read_data_o = row_data[read_row_q][Width-1:0];
-  end else begin : g_flops
 `endif
+  end else begin : g_flops
     // Behavioural array. A read of the address written in the same cycle
     // returns the old word, as the register-file macros do.
     logic [Width-1:0] storage_q [Depth];
@@ -111,9 +115,7 @@ module mtc_ram_1r1w_mask #(
     always_ff @(posedge clk_i) begin
       if (read_i) read_data_o <= storage_q[read_addr_i];
     end
-`ifdef SYNTHESIS
   end
-`endif
 
   `MTC_ASSERT_INIT(DepthIsPowerOfTwo, (1 << AddrW) == Depth)
 endmodule

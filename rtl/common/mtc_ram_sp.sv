@@ -14,9 +14,9 @@ module mtc_ram_sp #(
 
   localparam int unsigned AddrW = $clog2(Depth);
 
-`ifdef SYNTHESIS
   // Arrays over 4,096 bits are tiled from the single-port macros, chosen by
   // depth. Smaller ones stay as flops.
+`ifdef SYNTHESIS
   localparam bit UseMacro = (Width * Depth) > 4096;
   localparam int unsigned MacroDepth = (Depth <= 64) ? 64 : (Depth <= 128) ? 128
                                      : (Depth <= 256) ? 256 : 2048;
@@ -26,8 +26,12 @@ module mtc_ram_sp #(
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
   if (UseMacro) begin : g_macro
+`ifdef SYNTHESIS
     logic [Rows-1:0][Columns*MacroWidth-1:0] row_data;
     logic [Columns*MacroWidth-1:0]           write_wide;
     logic [RowW-1:0]                         row_q;
@@ -92,8 +96,8 @@ module mtc_ram_sp #(
     end
 
     assign read_data_o = row_data[row_q][Width-1:0];
-  end else begin : g_flops
 `endif
+  end else begin : g_flops
     logic [Width-1:0] storage_q [Depth];
 
     always_ff @(posedge clk_i) begin
@@ -103,9 +107,7 @@ module mtc_ram_sp #(
     always_ff @(posedge clk_i) begin
       if (enable_i && !write_i) read_data_o <= storage_q[addr_i];
     end
-`ifdef SYNTHESIS
   end
-`endif
 
   `MTC_ASSERT_INIT(DepthIsPowerOfTwo, (1 << AddrW) == Depth)
 endmodule
