@@ -54,42 +54,59 @@ Bandwidth cap
 
 Background bytes are the bytes of the bursts with ID bit 2 set, 64 per near
 beat and 32 per far beat, counted in the cycle the burst's ``ARVALID`` or
-``AWVALID`` is first asserted. In any 1,024 consecutive cycles the background
-bytes of the near and far ports together are at most ``BW_BYTES`` plus
-``BW_BURST``. Metadata traffic is never counted, including the fills that
-the sweep's peeks cause.
+``AWVALID`` is first asserted. Metadata traffic is never counted, including
+the fills that the sweep's peeks cause.
 
 The cap is a token bucket of bytes. It starts empty at reset and gains
 ``BW_BYTES`` every 1,024 cycles, up to ``BW_BURST``. Every background burst
-takes its bytes from the bucket when it is issued. We never want a job to
-stall halfway for tokens, because it would hold the compressor or a stream
-buffer, so a job reserves its bytes when it is admitted and may then run at
-full speed. A demotion is admitted when it takes the compressor and reserves
-7,680 bytes (its 4,096-byte frame read and the largest stream). A background
-promotion is admitted when it takes a stream buffer and reserves its stream
-length rounded up to 32 bytes plus its 4,096-byte frame write. A job is
-admitted only while the bucket, less every reservation still open, holds
-7,680 bytes. What a job does not use is given back when it ends.
+takes its bytes from the bucket when it is issued. A job that stalled halfway
+for tokens would keep its page locked and hold its frame and the compressor
+or a stream buffer, so the host could wait on the cap. We avoid this by
+reserving a job's bytes before the job exists. The sweep reserves 7,680 bytes
+(a 4,096-byte frame transfer and the largest stream) before it locks the
+page, and only while the bucket, less every reservation still open, holds
+7,680 bytes. Until then the sweep waits at the page it has picked without
+locking it, and host requests to the page go ahead. A started job never
+waits for the bucket. When a background promotion takes a stream buffer its
+reservation is lowered to its stream length rounded up to 32 bytes plus its
+4,096-byte frame write, and whatever a job has not used is given back when
+it ends.
+
+A write of ``BW_BURST`` lowers the level to the new depth at once, but never
+below the bytes still reserved by started jobs, because those jobs must run
+to the end. The cap is checked against the bucket: a reference model that
+keeps the same bucket, with 7,680 bytes reserved at each background job
+start and each register value taken from the cycle it is written, finds the
+bytes of every background burst in it. While neither register is written,
+this gives the simpler form that the background bytes of the near and far
+ports together are at most ``BW_BYTES`` plus ``BW_BURST`` in any 1,024
+consecutive cycles.
+
+For example, the bucket holds 16,384 bytes with ``BW_BYTES`` = 4,096 when
+``BW_BURST`` is lowered to 8,192. The level drops to 8,192, one demotion is
+started, and the next one waits until refills have brought the level, less
+what the first still holds, back to 7,680 bytes. No 1,024 cycles then carry
+more than 12,288 background bytes.
 
 Demand jobs never wait for the bucket and never take bytes from it. Note the
 consequences for software:
 
 * A demotion still counts as background while free frames are short, although
   the near-port arbiter then treats its reads like host traffic.
-* With ``BW_BURST`` below 7,680 no background job is admitted.
-* With ``BW_BYTES`` = 0 from reset no background job is admitted. Setting it to
-  0 later stops new background jobs once at most ``BW_BURST`` more bytes have
-  been issued.
-* A lowered ``BW_BURST`` takes effect once the bucket has drained below it.
-* A background job waiting for admission keeps its lock-table entry, and a
-  background promotion also keeps its frame. There are at most three, so one
-  job slot always stays free for demand jobs.
-* Nothing is admitted while ``ENABLE`` is clear, and a background job still
-  waiting then ends without a commit (a promotion frees its frame). A planned
-  reset therefore never waits on a rate of zero.
+* With ``BW_BURST`` below 7,680 no background job is started.
+* With ``BW_BYTES`` = 0 from reset no background job is started. Setting it
+  to 0 later stops new background jobs once at most ``BW_BURST`` more bytes
+  have been issued.
+* A background job is started only with its bytes in hand, so no page stays
+  locked for the cap whatever the two registers are set to. There are at most
+  three background jobs, so one job slot always stays free for demand jobs.
+* Nothing is reserved while ``ENABLE`` is clear, and no stream buffer or
+  compressor is granted to a background job. A background job still waiting
+  for one then ends without a commit (a promotion frees its frame), so a
+  planned reset never waits on the cap.
 
-For example, ``BW_BYTES`` = 8,192 and ``BW_BURST`` = 16,384 allow at most
-24,576 background bytes in any 1,024 cycles, and about one demotion of a
+With ``BW_BYTES`` = 8,192 and ``BW_BURST`` = 16,384, at most 24,576
+background bytes pass in any 1,024 cycles, and about one demotion of a
 compressible page per 1,024 cycles in the long run.
 
 Demotion outcomes
@@ -121,7 +138,7 @@ the counter named. Only a failure of the block's own traffic is logged.
    * - the class of the stream has no free slot
      - ``EMPTY_RING``
      - NEAR
-   * - ``ENABLE`` cleared before the bandwidth cap admitted it
+   * - ``ENABLE`` cleared before the demotion took the compressor
      - none
      - NEAR
    * - near or far SLVERR, or ``JOB_TIMEOUT`` while compressing or writing

@@ -264,7 +264,10 @@ module mtc_migrate
   // ---------------------------------------------------------------------------
   // Shared datapath
   // ---------------------------------------------------------------------------
-  logic      [Admitters-1:0]                 bucket_ok;
+  logic                                      reserve_ok;
+  logic                                      reserve;
+  logic                                      reserve_drop;
+  logic                                      background_start;
   logic      [Admitters-1:0]                 admit;
   logic      [Admitters-1:0][      JobW-1:0] admit_job;
   logic      [Admitters-1:0][   ChargeW-1:0] admit_bytes;
@@ -306,6 +309,8 @@ module mtc_migrate
   logic      [     Jobs-1:0]                 far_write_busy;
   logic      [     Jobs-1:0]                 far_busy;
 
+  assign background_start = job_start_i.valid && (job_start_i.kind inside {JobDemote, JobPromoteBg});
+
   mtc_migrate_bucket u_bucket (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -313,10 +318,14 @@ module mtc_migrate
       .rate_bytes_i (cfg_i.bw_bytes),
       .burst_bytes_i(cfg_i.bw_burst),
       .ctl_i        (ctl),
+      .reserve_ok_o (reserve_ok),
+      .reserve_i    (reserve),
+      .reserve_drop_i(reserve_drop),
+      .start_i      (background_start),
+      .start_job_i  (job_start_i.job),
       .admit_i      (admit),
       .admit_job_i  (admit_job),
       .admit_bytes_i(admit_bytes),
-      .ok_o         (bucket_ok),
       .issue_i      (issue),
       .issue_job_i  (issue_job),
       .issue_bytes_i(issue_bytes)
@@ -326,7 +335,7 @@ module mtc_migrate
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ctl_i           (ctl),
-      .bucket_ok_i     (bucket_ok[AdmitStream]),
+      .enable_i        (cfg_i.enable),
       .admit_o         (admit[AdmitStream]),
       .admit_job_o     (admit_job[AdmitStream]),
       .admit_bytes_o   (admit_bytes[AdmitStream]),
@@ -378,7 +387,7 @@ module mtc_migrate
       .rst_ni        (rst_ni),
       .ctl_i         (ctl),
       .near_error_i  (near_error),
-      .bucket_ok_i   (bucket_ok[AdmitCompress]),
+      .enable_i      (cfg_i.enable),
       .admit_o       (admit[AdmitCompress]),
       .admit_job_o   (admit_job[AdmitCompress]),
       .admit_bytes_o (admit_bytes[AdmitCompress]),
@@ -525,6 +534,9 @@ module mtc_migrate
       .free_frames_i    (free_frames_i),
       .background_full_i(background_full),
       .meta_wake_i      (meta_wake_i),
+      .reserve_ok_i     (reserve_ok),
+      .reserve_o        (reserve),
+      .reserve_drop_o   (reserve_drop),
       .meta_req_o       (sweep_meta_req),
       .meta_gnt_i       (sweep_meta_gnt),
       .meta_rsp_i       (sweep_meta_rsp)

@@ -1,9 +1,9 @@
-// Token bucket of the background traffic, in bytes. A background job reserves
-// its largest possible byte count when it is admitted, and each of its bursts
+// Token bucket of the background traffic, in bytes. The sweep reserves the
+// largest byte count of a background job before it locks the page, and the
+// reservation moves to the job slot once the job has started. Each burst then
 // draws its own bytes from the level as it is issued. The level never drops
-// below the bytes still reserved, so the bytes issued in any 1,024 cycles stay
-// within one refill plus the bucket depth, and an admitted job never waits
-// for tokens halfway through.
+// below the bytes still reserved, so a started job never waits for tokens,
+// and a lowered depth cuts the level down to what is reserved at most.
 module mtc_migrate_bucket
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
@@ -15,11 +15,17 @@ module mtc_migrate_bucket
     input logic     [    31:0] burst_bytes_i,
     input job_ctl_t [Jobs-1:0] ctl_i,
 
-    // admissions at the stream buffer and compressor grants
-    input  logic [Admitters-1:0]             admit_i,
-    input  logic [Admitters-1:0][  JobW-1:0] admit_job_i,
-    input  logic [Admitters-1:0][ChargeW-1:0] admit_bytes_i,
-    output logic [Admitters-1:0]             ok_o,
+    // reservations of the sweep, and the jobs they start
+    output logic       reserve_ok_o,
+    input  logic       reserve_i,
+    input  logic       reserve_drop_i,
+    input  logic       start_i,
+    input  logic [JobW-1:0] start_job_i,
+
+    // exact byte counts at the stream buffer and compressor grants
+    input logic [Admitters-1:0]             admit_i,
+    input logic [Admitters-1:0][  JobW-1:0] admit_job_i,
+    input logic [Admitters-1:0][ChargeW-1:0] admit_bytes_i,
 
     // bursts as they are loaded for issue
     input logic [Issuers-1:0]             issue_i,
@@ -87,9 +93,29 @@ module mtc_migrate_bucket
     end
   end
 
-  // Reservations. A finished job gives back what it did not draw. The
+  // Reservation of the sweep. It moves to the job two cycles after the start,
+  // when the slot's idle state has left the release stages, and is dropped
+  // when the lock fails.
+  logic                 pending_q;
+  logic [1:0]           handover_q;
+  logic [1:0][JobW-1:0] handover_job_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q      <= 1'b0;
+      handover_q     <= '0;
+      handover_job_q <= '0;
+    end else begin
+      handover_q     <= {handover_q[0], start_i};
+      handover_job_q <= {handover_job_q[0], start_job_i};
+      if (reserve_i) pending_q <= 1'b1;
+      else if (handover_q[1] || reserve_drop_i) pending_q <= 1'b0;
+    end
+  end
+
+  // Job reservations. A finished job gives back what it did not draw. The
   // release runs through the same two stages as the draws, so a burst
-  // issued just before the end is drawn before its reservation goes.
+  // issued just before the end is drawn before its reservation goes. The
+  // grants only lower a reservation to the job's exact count.
   logic [Jobs-1:0][ChargeW-1:0] remaining_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,6 +133,7 @@ module mtc_migrate_bucket
         for (int a = 0; a < Admitters; a++) begin
           if (admit_i[a] && admit_job_i[a] == JobW'(j)) remaining_q[j] <= admit_bytes_i[a];
         end
+        if (handover_q[1] && handover_job_q[1] == JobW'(j)) remaining_q[j] <= ChargeW'(AdmitBytes);
       end
     end
   end
@@ -121,20 +148,30 @@ module mtc_migrate_bucket
   logic               refill;
   logic [ LevelW-1:0] refilled;
   logic [ LevelW-1:0] ceiling;
+  logic [ LevelW-1:0] limit_q;
+  logic               cut;
 
   assign refill   = (period_q == '1);
   assign refilled = level_q + LevelW'(rate_bytes_i);
   assign ceiling  = LevelW'(burst_bytes_i);
 
+  // The level is cut to the depth, or to the bytes still reserved when those
+  // are more. The reserved sum runs a few cycles late, so the cut waits out
+  // the settle count after each reservation.
+  logic [CooldownW-1:0] settle_q;
+
+  assign cut = (settle_q == '0) && (level_q > limit_q);
+
   always_comb begin
     level_d = level_q;
     debt_d  = draw_q;
     if (refill) begin
-      // A lowered depth is reached by draining, never by a cut, which could
-      // take the level below what is reserved
       level_d = refilled;
       if (refilled > ceiling) level_d = (level_q > ceiling) ? level_q : ceiling;
-      debt_d  = debt_q + draw_q;
+      if (cut) level_d = limit_q;
+      debt_d = debt_q + draw_q;
+    end else if (cut) begin
+      level_d = limit_q - LevelW'(debt_q);
     end else begin
       level_d = level_q - LevelW'(debt_q);
     end
@@ -154,42 +191,51 @@ module mtc_migrate_bucket
 
   // Admission: the level, less the debt and every reservation, must hold
   // the largest job. The sums and the compare are registered, so every
-  // admission is followed by a few cycles without one until the compare has
-  // seen it.
+  // reservation or depth change is followed by a few cycles without one
+  // until the compare has seen it.
   logic [    NeedW-1:0] reserved_q;
+  logic [    NeedW-1:0] held_q;
   logic [    NeedW-1:0] need_q;
   logic                 room_q;
   logic [CooldownW-1:0] cooldown_q;
-  logic                 turn_q;
+  logic [ LevelW-1:0]   depth_q;
+  logic                 depth_changed;
+
+  assign depth_changed = (depth_q != ceiling);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
+      held_q     <= '0;
       need_q     <= '0;
       room_q     <= 1'b0;
       cooldown_q <= '0;
-      turn_q     <= 1'b0;
+      settle_q   <= '0;
+      depth_q    <= '0;
+      limit_q    <= '0;
     end else begin
       reserved_q <= (NeedW'(remaining_q[0]) + NeedW'(remaining_q[1]))
-                  + (NeedW'(remaining_q[2]) + NeedW'(remaining_q[3]));
+                  + (NeedW'(remaining_q[2]) + NeedW'(remaining_q[3]))
+                  + (pending_q ? NeedW'(AdmitBytes) : '0);
+      held_q     <= reserved_q + NeedW'(debt_q);
       need_q     <= reserved_q + (NeedW'(debt_q) + NeedW'(AdmitBytes));
       room_q     <= level_q >= LevelW'(need_q);
-      turn_q <= !turn_q;
-      if (admit_i != '0) cooldown_q <= CooldownW'(Cooldown);
+      depth_q    <= ceiling;
+      limit_q    <= (LevelW'(held_q) > ceiling) ? LevelW'(held_q) : ceiling;
+      if (reserve_i || depth_changed) cooldown_q <= CooldownW'(Cooldown);
       else if (cooldown_q != '0) cooldown_q <= cooldown_q - 1'b1;
+      if (reserve_i) settle_q <= CooldownW'(Cooldown);
+      else if (settle_q != '0) settle_q <= settle_q - 1'b1;
     end
   end
 
-  always_comb begin
-    ok_o = '0;
-    if (room_q && cooldown_q == '0 && enable_i) ok_o[turn_q] = 1'b1;
-  end
+  assign reserve_ok_o = room_q && (cooldown_q == '0) && !pending_q && enable_i;
 
   // Checks
   logic [LevelW-1:0] reserved;
 
   always_comb begin
-    reserved = LevelW'(debt_q);
+    reserved = LevelW'(debt_q) + (pending_q ? LevelW'(AdmitBytes) : '0);
     for (int j = 0; j < Jobs; j++) reserved = reserved + LevelW'(remaining_q[j]);
   end
 
@@ -199,11 +245,14 @@ module mtc_migrate_bucket
   end
 
   `MTC_ASSERT(LevelCoversReservations, level_q >= reserved, clk_i, rst_ni)
-  `MTC_ASSERT(OneAdmissionPerCycle, $onehot0(admit_i), clk_i, rst_ni)
-  `MTC_ASSERT(AdmitOnlyWhenOk, (admit_i & ~ok_o) == '0, clk_i, rst_ni)
+  `MTC_ASSERT(ReserveOnlyWhenOk, reserve_i |-> reserve_ok_o, clk_i, rst_ni)
+  `MTC_ASSERT(ReservationEndsOnce, pending_q |-> !(handover_q[1] && reserve_drop_i), clk_i, rst_ni)
+  `MTC_ASSERT(StartHasReservation, start_i |-> pending_q, clk_i, rst_ni)
+  `MTC_ASSERT(LevelWithinLimit, settle_q == '0 && depth_q == ceiling |=> level_q <= $past(limit_q),
+              clk_i, rst_ni)
 
   for (genvar a = 0; a < Admitters; a++) begin : g_admit_checks
-    `MTC_ASSERT(AdmissionWithinThreshold, admit_i[a] |-> admit_bytes_i[a] <= ChargeW'(AdmitBytes),
-                clk_i, rst_ni)
+    `MTC_ASSERT(AdmissionWithinReservation,
+                admit_i[a] |-> admit_bytes_i[a] <= remaining_q[admit_job_i[a]], clk_i, rst_ni)
   end
 endmodule

@@ -10,7 +10,7 @@ module mtc_migrate_demote
 
     input  job_ctl_t [   Jobs-1:0] ctl_i,
     input  logic     [   Jobs-1:0] near_error_i,
-    input  logic                   bucket_ok_i,
+    input  logic                   enable_i,
     output logic                   admit_o,
     output logic     [   JobW-1:0] admit_job_o,
     output logic     [ChargeW-1:0] admit_bytes_o,
@@ -65,7 +65,7 @@ module mtc_migrate_demote
     end
   end
 
-  assign grant = !owner_valid_q && !settle_q && found && bucket_ok_i;
+  assign grant = !owner_valid_q && !settle_q && found && enable_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,7 +137,7 @@ module mtc_migrate_demote
   assign comp_flush_o   = flush_q;
   assign comp_release_o = release_q;
 
-  // The frame reads and the largest stream are reserved at the grant
+  // The frame reads and the largest stream stay reserved
   assign admit_o        = grant;
   assign admit_job_o    = pick;
   assign admit_bytes_o  = ChargeW'(AdmitBytes);

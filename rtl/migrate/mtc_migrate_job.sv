@@ -270,9 +270,8 @@ module mtc_migrate_job
             state_d = StWriteDrain;
           end
         end else if (background && !admitted_d && !cfg_i.enable) begin
-          // A background promotion that the bandwidth cap has not admitted
-          // gives up once the block is disabled, so a planned reset never
-          // waits on a rate of zero. No admission is granted while disabled.
+          // A background promotion without a stream buffer gives up once the
+          // block is disabled, because no buffer is granted to it then
           preempted_d = 1'b1;
           state_d     = StWriteDrain;
         end
@@ -469,8 +468,8 @@ module mtc_migrate_job
     endcase
   end
 
-  // A background job is admitted by the bandwidth cap when it first holds a
-  // stream buffer or the compressor
+  // A background job is admitted once it holds a stream buffer or the
+  // compressor
   assign admitted_d = !start && (admitted_q || stat_i.holds);
 
   // Watchdog

@@ -67,7 +67,6 @@ module mtc_migrate_near
   // ---------------------------------------------------------------------------
   logic                     aw_valid_q;
   near_ax_t                 aw_q;
-  logic                     aw_background_q;
   logic                     w_full;
   logic                     w_empty;
   logic     [NearDataW-1:0] w_data;
@@ -80,7 +79,6 @@ module mtc_migrate_near
     if (!rst_ni) begin
       aw_valid_q      <= 1'b0;
       aw_q            <= '0;
-      aw_background_q <= 1'b0;
     end else if (write_accept) begin
       aw_valid_q      <= 1'b1;
       aw_q.id         <= NearIdW'(tag(NearKindWrite, write_background_i, write_job_i));
@@ -88,7 +86,6 @@ module mtc_migrate_near
       aw_q.len        <= '0;
       aw_q.size       <= SizeLine;
       aw_q.burst      <= BurstIncr;
-      aw_background_q <= write_background_i;
     end else if (near_rsp_i.aw_ready) begin
       aw_valid_q <= 1'b0;
     end
@@ -276,7 +273,11 @@ module mtc_migrate_near
     near_req_o.ar_background = ar_background_q;
     near_req_o.aw_valid      = aw_valid_q;
     near_req_o.aw            = aw_q;
-    near_req_o.aw_background = aw_background_q;
+    // Frame writes join the round robin also for a background promotion,
+    // because the decoder holds its history until each line is sent and
+    // would otherwise wait out the background age on every line. ID bit 2
+    // still counts their bytes against the cap.
+    near_req_o.aw_background = 1'b0;
     near_req_o.w_valid       = !w_empty;
     near_req_o.w.data        = w_data;
     near_req_o.w.strb        = '1;

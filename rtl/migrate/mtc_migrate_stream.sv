@@ -11,7 +11,7 @@ module mtc_migrate_stream
     input logic rst_ni,
 
     input  job_ctl_t [   Jobs-1:0] ctl_i,
-    input  logic                   bucket_ok_i,
+    input  logic                   enable_i,
     output logic                   admit_o,
     output logic     [   JobW-1:0] admit_job_o,
     output logic     [ChargeW-1:0] admit_bytes_o,
@@ -113,10 +113,11 @@ module mtc_migrate_stream
 
   assign demand_pick = round_robin(demand_request, demand_pointer_q);
   assign background_pick = round_robin(background_request, background_pointer_q);
-  assign grant = buffer_free && (demand_pick[JobW] || (background_pick[JobW] && bucket_ok_i));
+  assign grant = buffer_free && (demand_pick[JobW] || (background_pick[JobW] && enable_i));
   assign grant_job = demand_pick[JobW] ? demand_pick[JobW-1:0] : background_pick[JobW-1:0];
 
-  // A background promotion reserves its far beats and its frame writes
+  // A background promotion lowers its reservation to its far beats and its
+  // frame writes
   logic [StreamLenW-1:0] grant_beats;
 
   assign grant_beats   = (ctl_i[grant_job].far_length + StreamLenW'(FarBeatBytes - 1)) >> 5;

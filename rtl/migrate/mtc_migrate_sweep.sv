@@ -1,6 +1,8 @@
 // CLOCK sweep over the page numbers. Each step peeks one page, which clears
 // its reference bit when it is NEAR, and may lock it for a demotion or a
-// background promotion depending on the free-frame watermarks.
+// background promotion depending on the free-frame watermarks. The sweep
+// takes the job's bandwidth reservation before the lock, so a locked page
+// never waits for the cap.
 module mtc_migrate_sweep
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
@@ -11,6 +13,11 @@ module mtc_migrate_sweep
     input logic       [FrameCountW-1:0] free_frames_i,
     input logic                         background_full_i,
     input meta_wake_t                   meta_wake_i,
+
+    // bandwidth reservation of the next job
+    input  logic reserve_ok_i,
+    output logic reserve_o,
+    output logic reserve_drop_o,
 
     output meta_req_t meta_req_o,
     input  logic      meta_gnt_i,
@@ -25,6 +32,7 @@ module mtc_migrate_sweep
     SwWait,
     SwPeek,
     SwPeekWait,
+    SwReserve,
     SwLock,
     SwLockWait
   } sweep_state_e;
@@ -175,13 +183,25 @@ module mtc_migrate_sweep
                 (demote || promote)) begin
               expect_q <= seen.state;
               kind_q   <= demote ? JobDemote : JobPromoteBg;
-              state_q  <= SwLock;
+              state_q  <= SwReserve;
             end else begin
               state_q <= SwWait;
               if (!revisiting_q) begin
                 hand_q <= (next_hand >= cfg_i.page_count) ? '0 : next_hand[PageW-1:0];
               end
             end
+          end
+        end
+
+        // The page is not locked yet, so the host never waits on this
+        SwReserve: begin
+          if (!running) begin
+            state_q <= SwWait;
+            if (!revisiting_q) begin
+              hand_q <= (next_hand >= cfg_i.page_count) ? '0 : next_hand[PageW-1:0];
+            end
+          end else if (reserve_ok_i) begin
+            state_q <= SwLock;
           end
         end
 
@@ -212,6 +232,10 @@ module mtc_migrate_sweep
     meta_req_o.expect_state = expect_q;
     meta_req_o.job_kind     = kind_q;
   end
+
+  assign reserve_o      = (state_q == SwReserve) && running && reserve_ok_i;
+  assign reserve_drop_o = (state_q == SwLockWait) && meta_rsp_i.valid &&
+                          (meta_rsp_i.status != MetaStatOk);
 
   `MTC_ASSERT(SweepAnswerExpected, meta_rsp_i.valid |-> state_q inside {SwPeekWait, SwLockWait},
               clk_i, rst_ni)

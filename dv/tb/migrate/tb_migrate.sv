@@ -336,12 +336,37 @@ module tb_migrate;
     demand_queue.push_back(start);
   endtask
 
-  task automatic background(input job_kind_e kind, input int page);
+  // The sweep takes a job's reservation before it locks the page, so the
+  // background jobs of the directed tests are started behind a reservation
+  // taken the same way. These tests run with the sweep stopped.
+  task automatic reserve_background(input int limit, output logic taken);
+    int start;
+    check("directed background job with the sweep stopped", !cfg.migrate_enable);
+    start = cycle;
+    taken = 1'b0;
+    @(negedge clk);
+    while (!u_dut.reserve_ok && cycle - start < limit) @(negedge clk);
+    if (u_dut.reserve_ok) begin
+      force u_dut.reserve = 1'b1;
+      @(negedge clk);
+      release u_dut.reserve;
+      taken = 1'b1;
+    end
+  endtask
+
+  task automatic start_background(input job_kind_e kind, input int page);
     job_start_t start;
     start = '0;
     start.kind = kind;
     start.page = PageW'(page);
     demand_queue.push_back(start);
+  endtask
+
+  task automatic background(input job_kind_e kind, input int page);
+    logic taken;
+    reserve_background(20000, taken);
+    check($sformatf("reservation for a background job on page %0d", page), taken);
+    start_background(kind, page);
   endtask
 
   task automatic wait_unlocks(input int page, input int count, input int limit = 20000);
@@ -1513,11 +1538,14 @@ module tb_migrate;
     background(JobDemote, page);
   endtask
 
-  // A rate of zero lets the bucket run dry and then admits no background job,
-  // while demand jobs go on
+  // A rate of zero lets the bucket run dry. No further background job gets a
+  // reservation, so none is started and no page stays locked, while demand
+  // jobs go on.
   task automatic test_rate_zero();
     int stuck_page;
     int base;
+    int frame;
+    logic taken;
     longint bytes_at_change;
     cfg.low_watermark  = '0;
     cfg.high_watermark = '0;
@@ -1525,20 +1553,29 @@ module tb_migrate;
     bytes_at_change = cap_total;
     stuck_page = -1;
     for (int round = 0; round < 24 && stuck_page < 0; round++) begin
-      int start;
-      base = unlocks[round % 8];
-      demote_page(round % 8, 32'h0000_1100 + 32'(round) * 32'h31);
-      start = cycle;
-      while (unlocks[round % 8] == base && cycle - start < 4000) @(posedge clk);
-      if (unlocks[round % 8] == base) stuck_page = round % 8;
+      int page;
+      page = round % 8;
+      base = unlocks[page];
+      frame = free_frame();
+      check("a frame for a demotion", frame >= 0);
+      take_frame(frame);
+      make_near(page, 32'h0000_1100 + 32'(round) * 32'h31, frame, 1'b0);
+      reserve_background(4000, taken);
+      if (taken) begin
+        start_background(JobDemote, page);
+        wait_unlocks(page, base + 1, 4000);
+      end else begin
+        stuck_page = page;
+      end
     end
     $display("rate zero: %0d background bytes after the change, depth %0d", cap_total - bytes_at_change,
              cfg.bw_burst);
     check("rate zero: background jobs stop", stuck_page >= 0);
     check("rate zero: at most the bucket depth after the change",
           cap_total - bytes_at_change <= longint'(cfg.bw_burst));
+    check("rate zero: no page left locked", lock_used == '0);
 
-    // nothing moves for the stuck demotion, a demand read passes
+    // nothing moves for the page left behind, a demand read passes
     bytes_at_change = cap_total;
     make_far(9, 32'h0909_0001, 1000 + 8 * 90, 900);
     fwd_seed[60] = 32'h0909_0001;
@@ -1549,23 +1586,119 @@ module tb_migrate;
     settle(3000);
     check("rate zero: demand read done", pages[9].state == PageNear && fwd_count[60] == 64);
     check("rate zero: no background byte", cap_total == bytes_at_change);
-    check("rate zero: the demotion waits", page_locked(stuck_page) && pages[stuck_page].state == PageNear);
-
-    // a disable ends the waiting demotion without a commit
-    base = commits[stuck_page];
-    cfg.enable = 1'b0;
-    wait_unlocks(stuck_page, unlocks[stuck_page] + 1, 200);
-    check("disable: the waiting demotion ended without a commit",
-          pages[stuck_page].state == PageNear && commits[stuck_page] == base);
-    cfg.enable = 1'b1;
-    settle(20);
+    check("rate zero: the page waits unlocked",
+          !page_locked(stuck_page) && pages[stuck_page].state == PageNear);
 
     // and a rate lets the next one run
-    background(JobDemote, stuck_page);
     cfg.bw_bytes = 32'd8192;
     cfg.bw_burst = 32'd8192;
+    background(JobDemote, stuck_page);
     wait_unlocks(stuck_page, unlocks[stuck_page] + 1, 5000);
     check("rate zero: the demotion ran once the rate was set", pages[stuck_page].state == PageFar);
+  endtask
+
+  // Cap registers cut to nothing right after a background job has started.
+  // The job never waits for the bucket, so it ends and unlocks within its
+  // own bound.
+  task automatic test_cap_cut_under_job();
+    int frame;
+    int base;
+    int commits_before;
+    int start;
+    cfg.low_watermark  = '0;
+    cfg.high_watermark = '0;
+    cfg.bw_bytes = 32'd8192;
+    cfg.bw_burst = 32'd16384;
+    settle(3000);
+
+    // background promotion, depth cut below a job
+    make_far(29, 32'h2929_0001, 1000 + 8 * 140, 3000);
+    base = unlocks[29];
+    commits_before = commits[29];
+    background(JobPromoteBg, 29);
+    while (!page_locked(29)) @(posedge clk);
+    cfg.bw_burst = 32'd4096;
+    start = cycle;
+    wait_unlocks(29, base + 1, int'(cfg.job_timeout) + 2000);
+    $display("cap cut: background promotion unlocked %0d cycles after the cut", cycle - start);
+    check($sformatf("cap cut: background promotion committed (state %s, %0d commits)",
+                    pages[29].state.name(), commits[29]),
+          pages[29].state == PageNear && commits[29] == commits_before + 1);
+
+    // demotion, rate and depth cut to zero
+    cfg.bw_bytes = 32'd8192;
+    cfg.bw_burst = 32'd16384;
+    settle(3000);
+    frame = free_frame();
+    take_frame(frame);
+    make_near(30, 32'h3030_0001, frame, 1'b0);
+    base = unlocks[30];
+    background(JobDemote, 30);
+    while (!page_locked(30)) @(posedge clk);
+    cfg.bw_bytes = 32'd0;
+    cfg.bw_burst = 32'd0;
+    start = cycle;
+    wait_unlocks(30, base + 1, int'(cfg.job_timeout) + 2000);
+    $display("cap cut: demotion unlocked %0d cycles after the cut", cycle - start);
+    check("cap cut: demotion committed", pages[30].state == PageFar);
+    check("cap cut: bucket keeps no level above the reservations",
+          u_dut.u_bucket.level_q <= 33'(u_dut.u_bucket.reserved));
+
+    pages[29] = '0;
+    pages[30] = '0;
+    cfg.bw_bytes = 32'd1 << 16;
+    cfg.bw_burst = 32'd1 << 16;
+  endtask
+
+  // A full bucket and a lowered depth. The level is cut to the new depth at
+  // once, so only one job of 7,680 bytes gets a reservation, and every
+  // 1,024-cycle window stays within the rate plus the new depth.
+  task automatic test_depth_clamp();
+    logic taken;
+    int frame;
+    int first_base;
+    longint level;
+    cfg.low_watermark  = '0;
+    cfg.high_watermark = '0;
+    cfg.bw_bytes = 32'd4096;
+    cfg.bw_burst = 32'd16384;
+    settle(5000);
+    level = longint'(u_dut.u_bucket.level_q);
+    check($sformatf("depth clamp: bucket full at %0d bytes", level), level == 16384);
+    @(negedge clk);
+    cfg.bw_burst = 32'd8192;
+    repeat (4) @(negedge clk);
+    level = longint'(u_dut.u_bucket.level_q);
+    check($sformatf("depth clamp: level %0d after the depth write", level), level <= 8192);
+    cap_restart();
+    cap_watch = 1'b1;
+
+    // the first demotion gets its reservation, the second not before a refill
+    frame = free_frame();
+    take_frame(frame);
+    make_near(30, 32'h3030_0002, frame, 1'b0);
+    first_base = unlocks[30];
+    background(JobDemote, 30);
+    frame = free_frame();
+    take_frame(frame);
+    make_near(31, 32'h3131_0002, frame, 1'b0);
+    reserve_background(200, taken);
+    check("depth clamp: no second reservation from the clamped bucket", !taken);
+    reserve_background(20000, taken);
+    check("depth clamp: second reservation after refills", taken);
+    start_background(JobDemote, 31);
+    wait_unlocks(30, first_base + 1, 10000);
+    wait_unlocks(31, unlocks[31] + 1, 10000);
+    check("depth clamp: both demotions committed",
+          pages[30].state == PageFar && pages[31].state == PageFar);
+    settle(1100);
+    cap_watch = 1'b0;
+    $display("depth clamp: worst window %0d bytes for a cap of %0d", cap_worst,
+             cfg.bw_bytes + cfg.bw_burst);
+    pages[30] = '0;
+    pages[31] = '0;
+    cfg.bw_bytes = 32'd1 << 16;
+    cfg.bw_burst = 32'd1 << 16;
   endtask
 
   // Background jobs under a small rate, with demand reads in between. The
@@ -1671,6 +1804,8 @@ module tb_migrate;
     test_stress();
     test_rate_zero();
     test_bandwidth_cap();
+    test_cap_cut_under_job();
+    test_depth_clamp();
 
     settle(500);
     check("no job left", lock_used == '0 && job_slot_free == '1);
