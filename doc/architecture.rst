@@ -60,7 +60,12 @@ R and B back by them. Metadata traffic wins every address channel outright.
 Host, allocator and demand-job traffic share each channel round robin.
 Background migration goes last, and a background request that has waited 32
 cycles joins the round robin for one grant, so a saturating host stream can
-slow demotion down but never stop it. W beats follow the order in which AWs
+slow demotion down but never stop it. Frame writes are the exception. The
+decoder keeps its history until each decoded line has been sent, so a frame
+write of a background promotion that waited 32 cycles per line would hold
+the decoder for about 2,000 cycles. Every frame write therefore joins the
+round robin at once, as demand traffic does, and its bytes still count
+against the bandwidth cap by ID bit 2. W beats follow the order in which AWs
 were granted. A stalled grant is held until the memory takes it, so the
 address payload never changes under a valid. Every source keeps RREADY and
 BREADY high, because one stalled source would stall every other.

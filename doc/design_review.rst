@@ -220,10 +220,12 @@ stalls, so its beat counts are lower bounds.
        second stream buffer waits behind it. Both streams pass the
        1,200-cycle bound.
      - serious
-     - Frame writes of the job that holds the decoder join the near-port
-       round robin at once, as demand traffic does, so a line waits at most
-       one round. A demand job waiting for the decoder preempts a background
-       promotion.
+     - Every frame write joins the near-port round robin at once, as demand
+       traffic does, because all frame writes carry lines of the decoder,
+       and its bytes still count against the cap. A line then waits at most
+       one round. The preemption that was already there covers the demand
+       read. It aborts a background decode at the front of the decoder
+       while a demand job holds the other stream buffer.
      - ``top_bg_promote_under_writes`` (new)
    * - R3-4
      - Three demotions run while the far tier holds AWREADY low. The first
@@ -232,8 +234,11 @@ stalls, so its beat counts are lower bounds.
        has no half to pack into and stalls until the first stream's far
        writes end, so the page passes 568 cycles.
      - minor
-     - A demotion takes the compressor only while an output half is free.
-       Its reservation and watchdog start at that point.
+     - No change. A demotion keeps the compressor until its far writes have
+       their B, so the next demotion is granted only once its stream has
+       been released and both output halves are free. The case needs two
+       streams held at once, which this design never has. The watchdog and
+       the exact byte count already start at the grant.
      - ``top_demote_far_stall`` (new), with the page time checked against
        568 cycles
    * - R3-5
@@ -246,9 +251,12 @@ stalls, so its beat counts are lower bounds.
      - serious
      - The sweep takes the reservation before it locks the page and starts
        a job only when the bucket, less the open reservations, holds 7,680
-       bytes. A started job never waits for the bucket, and a register
-       write never strands one.
-     - ``top_bw_lock_wait`` (new), page-protocol model with admission
+       bytes. It waits for that at the page without a lock. A started job
+       never waits for the bucket, and a register write never strands one,
+       because a cut of the level stops at the bytes still reserved.
+     - ``top_bw_lock_wait`` (new), ``migrate_unit_s1`` and
+       ``migrate_unit_s2`` (rate zero, cap cut under a started job),
+       page-protocol model with admission
    * - R3-6
      - The bucket holds 16,384 bytes with ``BW_BYTES`` = 4,096, and
        ``BW_BURST`` is lowered to 8,192. Two jobs are admitted at once and
@@ -256,9 +264,12 @@ stalls, so its beat counts are lower bounds.
        Lowering ``BW_BYTES`` just after a refill breaks the rule in the same
        way.
      - minor
-     - The cap is stated against the bucket. The reference model keeps the
-       same bucket, takes each register value from the cycle it is written,
-       and checks that every background burst finds its bytes there. The
-       1,024-cycle form holds only while both registers are unchanged and
-       the bucket is within ``BW_BURST``.
-     - ``top_bw_cap_change`` (new), register writes under traffic
+     - A write of ``BW_BURST`` cuts the level to the new depth at once, but
+       never below the bytes reserved by started jobs. The cap is stated
+       against the bucket. The reference model keeps the same bucket,
+       reserves 7,680 bytes at each background start, takes each register
+       value from the cycle it is written, and checks that every background
+       burst finds its bytes there. The 1,024-cycle form holds while both
+       registers are unchanged.
+     - ``top_bw_cap_change`` (new), register writes under traffic,
+       ``migrate_unit_s1`` and ``migrate_unit_s2`` (depth clamp)

@@ -49,6 +49,19 @@ in order. Frame reads belong to demotions only, and far writes too, so both
 always have bit 2 set. Frame writes and far reads have it set for a
 background promotion and clear for a demand promotion or a zero fill.
 
+On the near port, frame writes share the AW channel round robin with host
+and allocator traffic, whatever the job. Under a host write stream of one
+line a cycle, a background promotion therefore sends each decoded line
+within one round and its decode ends within the stream bound. Frame reads
+of a demotion still wait behind host traffic for up to 32 cycles a burst,
+except while free frames are short.
+
+A demand promotion or serve job that waits for a stream buffer, or holds
+one while a background promotion decodes ahead of it, preempts that
+background promotion. Its decode is aborted, its frame is freed, the page
+stays FAR and unlocked, and ``PREEMPT`` counts it. At most one background
+promotion is being preempted at a time.
+
 Bandwidth cap
 -------------
 

@@ -224,8 +224,11 @@ The page-protocol model (``model/page_protocol.m``) has one page, one frame,
 one far slot, two host requests to one line and one job slot, which another
 page can occupy. Each rule is one atomic step of one unit: acceptance, hazard
 wait, lookup, answer delivery, wake-ups, near accesses, job steps, commits,
-unlocks and the delayed free path. One far stream error, near write error or
-far write error can be injected. It checks that every read returns the last
+unlocks and the delayed free path. The sweep locks a page only behind a
+bandwidth reservation, and software may write the rate to zero and lower the
+depth at any time, so a job that waited for the bucket after its lock would
+show up as a deadlock. One far stream error, near write error or far write
+error can be injected. It checks that every read returns the last
 completed write or poison (poison only after an error), that a NEAR page owns
 its frame and a FAR page its far slot, that no host access goes through a
 stale translation, that commits and unlocks happen only under a lock, and

@@ -58,6 +58,11 @@ var
   poisoned: array [request_t] of boolean;
 
 
+  -- bandwidth cap: room for one background job, and the sweep's reservation
+  rate: boolean;
+  room: boolean;
+  reserved: boolean;
+
   -- ghost state for the checks
   accepted: 0..REQUESTS;
   host_value: version_t;
@@ -311,20 +316,58 @@ rule "another page frees the lock entry"
 endrule;
 
 -- ---------------------------------------------------------------------------
--- Sweep: conditional locks
+-- Bandwidth cap. Software may write BW_BYTES to zero once and lower
+-- BW_BURST at any time. A started job never looks at the bucket again, so a
+-- job that waited for it with the rate at zero would show up as a deadlock.
+-- ---------------------------------------------------------------------------
+rule "bucket refills"
+  rate & !room
+==>
+  room := true;
+endrule;
+
+rule "BW_BYTES written to zero"
+  rate
+==>
+  rate := false;
+endrule;
+
+rule "BW_BURST lowered"
+  room
+==>
+  room := false;
+endrule;
+
+rule "sweep reserves a job's bytes"
+  room & !reserved
+==>
+  room := false;
+  reserved := true;
+endrule;
+
+-- ---------------------------------------------------------------------------
+-- Sweep: conditional locks, each behind a reservation
 -- ---------------------------------------------------------------------------
 rule "sweep locks a near page for demotion"
-  lock_kind = J_NONE & job_step = S_IDLE & page_state = P_NEAR & !page_incompressible
+  reserved & lock_kind = J_NONE & job_step = S_IDLE & page_state = P_NEAR & !page_incompressible
 ==>
+  reserved := false;
   lock_kind := J_DEMOTE;
   job_step := S_DRAIN;
 endrule;
 
 rule "sweep locks a far page for promotion"
-  lock_kind = J_NONE & job_step = S_IDLE & page_state = P_FAR
+  reserved & lock_kind = J_NONE & job_step = S_IDLE & page_state = P_FAR
 ==>
+  reserved := false;
   lock_kind := J_PROMOTE_BG;
   job_step := S_ALLOC;
+endrule;
+
+rule "sweep's lock fails and the reservation is dropped"
+  reserved
+==>
+  reserved := false;
 endrule;
 
 -- ---------------------------------------------------------------------------
@@ -557,9 +600,12 @@ endrule;
 -- ---------------------------------------------------------------------------
 -- Start states: the page ZERO, NEAR or FAR
 -- ---------------------------------------------------------------------------
-ruleset initial: page_state_t do
+ruleset initial: page_state_t; initial_rate: boolean do
   startstate "page starts in a state"
     page_state := initial;
+    rate := initial_rate;
+    room := false;
+    reserved := false;
     page_incompressible := false;
     lock_kind := J_NONE;
     lock_abort := false;
