@@ -150,6 +150,10 @@ models.
      - each fault is logged once with its code and slot and the slot is dropped, and after a save the rings, the bitmap and the table give no slot to two owners
    * - a background-heavy load at several ``BW_BYTES`` and ``BW_BURST`` settings, zero included, with demand reads in the same run
      - background bytes at the ports stay within the bucket in every 1,024-cycle window, and demand reads are not held
+   * - ``BW_BYTES`` written to 0 and ``BW_BURST`` cut below one job while a background job holds its page, and ``BW_BURST`` lowered under a full bucket
+     - the job ends within its bound and host reads of the page answer, and a bucket model cut at each depth write finds the bytes of every background burst
+   * - a background promotion under a host write stream of one line a cycle, with a demand read of another FAR page behind it
+     - the promotion's frame writes pass within one round, and both streams end within 1,200 cycles
    * - far SLVERR on the last beat of a stream while the near model reorders the frame writes
      - poison, log, page QUARANTINED, the new frame is never reused while a write to it is outstanding
    * - a job watchdog ending with a frame write outstanding, a release command racing a held host write
