@@ -78,8 +78,8 @@ or a stream buffer, so the host could wait on the cap. We avoid this by
 reserving a job's bytes before the job exists. The sweep reserves 7,680 bytes
 (a 4,096-byte frame transfer and the largest stream) before it locks the
 page, and only while the bucket, less every reservation still open, holds
-7,680 bytes. Until then the sweep waits at the page it has picked without
-locking it, and host requests to the page go ahead. A started job never
+7,680 bytes. Until then the hand stops at the page it has picked, but the
+page is not locked, so host requests to it go ahead. A started job never
 waits for the bucket. When a background promotion takes a stream buffer its
 reservation is lowered to its stream length rounded up to 32 bytes plus its
 4,096-byte frame write, and whatever a job has not used is given back when

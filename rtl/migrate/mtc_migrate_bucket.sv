@@ -2,8 +2,8 @@
 // largest byte count of a background job before it locks the page, and the
 // reservation moves to the job slot once the job has started. Each burst then
 // draws its own bytes from the level as it is issued. The level never drops
-// below the bytes still reserved, so a started job never waits for tokens,
-// and a lowered depth cuts the level down to what is reserved at most.
+// below the bytes still reserved, so a started job never waits for tokens. A
+// lowered depth cuts the level at once, but never below what is reserved.
 module mtc_migrate_bucket
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
@@ -99,6 +99,7 @@ module mtc_migrate_bucket
   logic                 pending_q;
   logic [1:0]           handover_q;
   logic [1:0][JobW-1:0] handover_job_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q      <= 1'b0;
