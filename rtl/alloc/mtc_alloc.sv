@@ -137,18 +137,19 @@ module mtc_alloc
     end
   end
 
-  // Requests
-  logic [ClassW-1:0] req_class;
-  logic              req_has_prefetch;
-  logic              req_pending;
-  logic              req_take;
+  // Requests. Whether a class holds a prefetched slot, and whether slots of
+  // the class are elsewhere, is registered from the next state of each class,
+  // so req_ready_o sees only a class select of flops.
+  logic [NumClasses-1:0] stock_q;
+  logic [NumClasses-1:0] waiting_q;
+  logic [ClassW-1:0]     req_class;
+  logic                  req_has_prefetch;
+  logic                  req_pending;
+  logic                  req_take;
 
   assign req_class        = req_i.size_class;
-  assign req_has_prefetch = prefetch_count_q[req_class] != '0;
-  assign req_pending      = ring_count_q[req_class] != '0 || transit_q[req_class] != '0
-                          || bump_q[req_class] < slots[req_class]
-                          || refill_inbound_q[req_class] != '0 || free_inbound_q[req_class] != '0
-                          || (refill_active && refill_class == req_class);
+  assign req_has_prefetch = stock_q[req_class];
+  assign req_pending      = waiting_q[req_class] || (refill_active && refill_class == req_class);
   assign req_take         = req_i.valid && layout_ready && !cmd_active
                           && (req_has_prefetch || !req_pending);
   assign req_ready_o      = req_take;
@@ -158,6 +159,7 @@ module mtc_alloc
   logic               answer_ok_q;
   logic [ClassW-1:0]  answer_class_q;
   logic [SectorW-1:0] answer_index_q;
+  logic [SectorW-1:0] answer_base_q;
   logic [SectorW-1:0] answer_sector;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,6 +175,7 @@ module mtc_alloc
       answer_ok_q    <= req_has_prefetch;
       answer_class_q <= req_class;
       answer_index_q <= pop_slot;
+      answer_base_q  <= (req_class == '0) ? '0 : cfg_i.class_sector_base[req_class];
     end
   end
 
@@ -192,7 +195,7 @@ module mtc_alloc
   assign term_one  = (answer_class_q[0] || answer_class_q == '0) ? answer_index_q : '0;
   assign term_two  = answer_class_q[1] ? (answer_index_q << 1) : '0;
   assign term_four = answer_class_q[2] ? (answer_index_q << 2) : '0;
-  assign term_base = (answer_class_q == '0) ? '0 : cfg_i.class_sector_base[answer_class_q];
+  assign term_base = answer_base_q;
 
   assign save_sum    = term_one ^ term_two ^ term_four;
   assign save_carry  = ((term_one & term_two) | (term_one & term_four) | (term_two & term_four)) << 1;
@@ -736,10 +739,17 @@ module mtc_alloc
   assign cmd_done_o = '{valid: cmd_state_q == CmdDone, error: cmd_error_q};
 
   // Per-class state updates
-  logic restore_load;
-  logic restore_clear;
-  logic [NumClasses-1:0][CountW-1:0] ring_count_next;
-  logic [NumClasses-1:0][CountW-1:0] tail_next;
+  logic                                      restore_load;
+  logic                                      restore_clear;
+  logic [NumClasses-1:0][CountW-1:0]         ring_count_next;
+  logic [NumClasses-1:0][CountW-1:0]         tail_next;
+  logic [NumClasses-1:0][TransitW-1:0]       transit_next;
+  logic [NumClasses-1:0][InboundW-1:0]       refill_inbound_next;
+  logic [NumClasses-1:0][InboundW-1:0]       free_inbound_next;
+  logic [NumClasses-1:0][PrefetchCountW-1:0] prefetch_count_next;
+  logic [NumClasses-1:0]                     bump_step;
+  logic [NumClasses-1:0]                     bump_room_next;
+  logic [NumClasses-1:0][CountW-1:0]         slots_last_q;
 
   assign restore_load  = restore_r_valid && !r_error;
   assign restore_clear = cmd_state_q == CmdQuiesce && cmd_restore_q && quiet;
@@ -755,6 +765,50 @@ module mtc_alloc
       end
       tail_next[size_class] = tail_q[size_class] + 1'b1;
       if (tail_next[size_class] == slots[size_class]) tail_next[size_class] = '0;
+
+      transit_next[size_class] = transit_q[size_class]
+        + TransitW'(retire_to_spill && retire_class == ClassW'(size_class))
+        - TransitW'(ring_b_valid && ring_write_class == ClassW'(size_class));
+      refill_inbound_next[size_class] = refill_inbound_q[size_class]
+        + InboundW'(entry_take && entry_class == ClassW'(size_class))
+        - InboundW'(retire_take && retire_alloc && retire_class == ClassW'(size_class));
+      free_inbound_next[size_class] = free_inbound_q[size_class]
+        + InboundW'(free_take && free_keep && free_class == ClassW'(size_class))
+        - InboundW'(retire_take && retire_keep && retire_class == ClassW'(size_class));
+      prefetch_count_next[size_class] = prefetch_count_q[size_class]
+                                      + PrefetchCountW'(prefetch_push[size_class])
+                                      - PrefetchCountW'(prefetch_pop[size_class]);
+      if (restore_clear) begin
+        transit_next[size_class]        = '0;
+        prefetch_count_next[size_class] = '0;
+      end
+
+      // The bump pointer moves by one at most, so room after the step is
+      // room now unless the pointer sits on the last slot
+      bump_step[size_class]      = entry_take && entry_bump && entry_class == ClassW'(size_class);
+      bump_room_next[size_class] = bump_q[size_class] < slots[size_class]
+                                 && !(bump_step[size_class] && bump_q[size_class] == slots_last_q[size_class]);
+    end
+  end
+
+  // Class flags for the next request. A restore loads the ring count and the
+  // bump pointer without them, so the flags are right again one cycle later,
+  // which is before the command ends and requests are taken.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_last_q <= '0;
+      stock_q      <= '0;
+      waiting_q    <= '0;
+    end else begin
+      for (int unsigned size_class = 0; size_class < NumClasses; size_class++) begin
+        slots_last_q[size_class] <= slots[size_class] - 1'b1;
+        stock_q[size_class]      <= prefetch_count_next[size_class] != '0;
+        waiting_q[size_class]    <= ring_count_next[size_class] != '0
+                                 || transit_next[size_class] != '0
+                                 || bump_room_next[size_class]
+                                 || refill_inbound_next[size_class] != '0
+                                 || free_inbound_next[size_class] != '0;
+      end
     end
   end
 
@@ -783,22 +837,16 @@ module mtc_alloc
         if (spill_pop && spill_class == ClassW'(size_class)) begin
           tail_q[size_class] <= tail_next[size_class];
         end
-        transit_q[size_class] <= transit_q[size_class]
-          + TransitW'(retire_to_spill && retire_class == ClassW'(size_class))
-          - TransitW'(ring_b_valid && ring_write_class == ClassW'(size_class));
+        transit_q[size_class] <= transit_next[size_class];
 
         // bump
-        if (entry_take && entry_bump && entry_class == ClassW'(size_class)) begin
+        if (bump_step[size_class]) begin
           bump_q[size_class] <= bump_q[size_class] + 1'b1;
         end
 
         // checks on their way into the prefetch
-        refill_inbound_q[size_class] <= refill_inbound_q[size_class]
-          + InboundW'(entry_take && entry_class == ClassW'(size_class))
-          - InboundW'(retire_take && retire_alloc && retire_class == ClassW'(size_class));
-        free_inbound_q[size_class] <= free_inbound_q[size_class]
-          + InboundW'(free_take && free_keep && free_class == ClassW'(size_class))
-          - InboundW'(retire_take && retire_keep && retire_class == ClassW'(size_class));
+        refill_inbound_q[size_class] <= refill_inbound_next[size_class];
+        free_inbound_q[size_class]   <= free_inbound_next[size_class];
 
         // prefetch
         if (prefetch_push[size_class]) begin
@@ -809,17 +857,13 @@ module mtc_alloc
           prefetch_valid_q[size_class][prefetch_read_q[size_class]] <= 1'b0;
           prefetch_read_q[size_class] <= prefetch_read_q[size_class] + 1'b1;
         end
-        prefetch_count_q[size_class] <= prefetch_count_q[size_class]
-                                      + PrefetchCountW'(prefetch_push[size_class])
-                                      - PrefetchCountW'(prefetch_pop[size_class]);
+        prefetch_count_q[size_class] <= prefetch_count_next[size_class];
 
         // restore
         if (restore_clear) begin
           prefetch_read_q[size_class]  <= '0;
           prefetch_write_q[size_class] <= '0;
-          prefetch_count_q[size_class] <= '0;
           prefetch_valid_q[size_class] <= '0;
-          transit_q[size_class]        <= '0;
         end
         if (restore_load && (size_class / 4) == 32'(cmd_responses_q[0])) begin
           head_q[size_class]       <= CountW'(near_rsp_i.r.data[128*(size_class%4)+:32]);
@@ -904,6 +948,13 @@ module mtc_alloc
                 == 32'(prefetch_count_q[size_class]), clk_i, rst_ni)
     `MTC_ASSERT(RefillInboundNoUnderflow, !(retire_take && retire_alloc
                 && retire_class == ClassW'(size_class) && refill_inbound_q[size_class] == '0),
+                clk_i, rst_ni)
+    `MTC_ASSERT(StockMatchesCount, stock_q[size_class] == (prefetch_count_q[size_class] != '0),
+                clk_i, rst_ni)
+    `MTC_ASSERT(WaitingMatchesState, req_i.valid && layout_ready && !cmd_active |-> waiting_q[size_class]
+                == (ring_count_q[size_class] != '0 || transit_q[size_class] != '0
+                    || bump_q[size_class] < slots[size_class]
+                    || refill_inbound_q[size_class] != '0 || free_inbound_q[size_class] != '0),
                 clk_i, rst_ni)
     `MTC_ASSERT(FreeInboundNoUnderflow, !(retire_take && retire_keep
                 && retire_class == ClassW'(size_class) && free_inbound_q[size_class] == '0),

@@ -49,12 +49,44 @@ module mtc_alloc_divide
     return {quotient, rest};
   endfunction
 
-  // Region offset
-  logic [SectorW-1:0] region_base;
-  logic [SectorW:0]   offset;
+  // Intake queue. A free is queued with its region base, so free_ready_o
+  // comes from flops and the subtract starts from registers.
+  localparam int unsigned IntakeW = ClassW + 2 * SectorW;
+  localparam int unsigned IntakeDepth = 2;
+  localparam int unsigned IntakeCountW = $clog2(IntakeDepth + 1);
 
-  assign region_base = (free_i.size_class == '0) ? '0 : cfg_i.class_sector_base[free_i.size_class];
-  assign offset      = {1'b0, free_i.location} - {1'b0, region_base};
+  logic [SectorW-1:0]      region_base;
+  logic                    intake_full;
+  logic                    intake_empty;
+  logic                    intake_pop;
+  logic [ClassW-1:0]       intake_class;
+  logic [SectorW-1:0]      intake_location;
+  logic [SectorW-1:0]      intake_base;
+  logic [IntakeCountW-1:0] intake_count;
+
+  assign region_base  = (free_i.size_class == '0) ? '0 : cfg_i.class_sector_base[free_i.size_class];
+  assign free_ready_o = accept_i && !intake_full;
+
+  mtc_fifo #(
+    .Width(IntakeW),
+    .Depth(IntakeDepth)
+  ) u_intake (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clear_i(1'b0),
+    .push_i (free_i.valid && free_ready_o),
+    .data_i ({free_i.size_class, free_i.location, region_base}),
+    .full_o (intake_full),
+    .pop_i  (intake_pop),
+    .data_o ({intake_class, intake_location, intake_base}),
+    .empty_o(intake_empty),
+    .count_o(intake_count)
+  );
+
+  // Region offset
+  logic [SectorW:0] offset;
+
+  assign offset = {1'b0, intake_location} - {1'b0, intake_base};
 
   // Stage registers
   logic [Stages:0]                  valid_q;
@@ -74,13 +106,13 @@ module mtc_alloc_divide
     end
   end
 
-  assign free_ready_o = accept_i && (!valid_q[0] || advance[0]);
+  assign intake_pop = !intake_empty && (!valid_q[0] || advance[0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      if (!valid_q[0] || advance[0]) valid_q[0] <= free_i.valid && free_ready_o;
+      if (!valid_q[0] || advance[0]) valid_q[0] <= intake_pop;
       for (int unsigned stage = 1; stage <= Stages; stage++) begin
         if (advance[stage-1]) begin
           valid_q[stage] <= 1'b1;
@@ -92,14 +124,14 @@ module mtc_alloc_divide
   end
 
   always_ff @(posedge clk_i) begin
-    if (free_ready_o && free_i.valid) begin
-      class_q[0]     <= free_i.size_class;
-      divisor_q[0]   <= (free_i.size_class == '0) ? ClassW'(1) : free_i.size_class;
+    if (intake_pop) begin
+      class_q[0]     <= intake_class;
+      divisor_q[0]   <= (intake_class == '0) ? ClassW'(1) : intake_class;
       dividend_q[0]  <= DividendW'(offset[SectorW-1:0]);
       quotient_q[0]  <= '0;
       remainder_q[0] <= '0;
       below_q[0]     <= offset[SectorW];
-      location_q[0]  <= free_i.location;
+      location_q[0]  <= intake_location;
     end
     for (int unsigned stage = 1; stage <= Stages; stage++) begin
       if (advance[stage-1]) begin
@@ -136,7 +168,8 @@ module mtc_alloc_divide
     end
   end
 
-  `MTC_ASSERT(NothingLostOrDoubled, in_flight_q == $countones(valid_q), clk_i, rst_ni)
+  `MTC_ASSERT(NothingLostOrDoubled, in_flight_q == $countones(valid_q) + 32'(intake_count),
+              clk_i, rst_ni)
 `endif
 
   `MTC_ASSERT_STABLE(OutputStable, valid_o, ready_i, {class_o, index_o, location_o}, clk_i, rst_ni)

@@ -20,23 +20,46 @@ module mtc_alloc_layout
 
   localparam int unsigned SettleW = $clog2(SettleCycles + 1);
 
-  // Slots per class
-  always_comb begin
-    slots_o[0] = SectorCountW'(cfg_i.frame_count);
-    for (int unsigned size_class = 1; size_class < NumClasses; size_class++) begin
-      slots_o[size_class] = cfg_i.class_slot_count[size_class];
+  // Slots per class, registered like every other layout term. The layout
+  // registers change only while the block is disabled, and the settle count
+  // covers the extra stages.
+  logic [NumClasses-1:0][SectorCountW-1:0] slots_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_q <= '0;
+    end else begin
+      slots_q[0] <= SectorCountW'(cfg_i.frame_count);
+      for (int unsigned size_class = 1; size_class < NumClasses; size_class++) begin
+        slots_q[size_class] <= cfg_i.class_slot_count[size_class];
+      end
     end
   end
 
-  // Lines taken by each ring (16 entries a line) and bitmap (512 bits a line)
-  logic [NumClasses-1:0][LineAddrW-1:0] ring_lines;
-  logic [NumClasses-1:0][LineAddrW-1:0] bitmap_lines;
+  assign slots_o = slots_q;
 
-  for (genvar size_class = 0; size_class < NumClasses; size_class++) begin : g_lines
-    assign ring_lines[size_class] = LineAddrW'(slots_o[size_class][SectorCountW-1:4])
-                                  + LineAddrW'(|slots_o[size_class][3:0]);
-    assign bitmap_lines[size_class] = LineAddrW'(slots_o[size_class][SectorCountW-1:9])
-                                    + LineAddrW'(|slots_o[size_class][8:0]);
+  // Lines taken by each ring (16 entries a line) and bitmap (512 bits a line)
+  logic [NumClasses-1:0][LineAddrW-1:0] ring_lines_q;
+  logic [NumClasses-1:0][LineAddrW-1:0] bitmap_lines_q;
+  logic [LineAddrW-1:0]                 ring_base_q;
+  logic [LineAddrW-1:0]                 bitmap_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_lines_q   <= '0;
+      bitmap_lines_q <= '0;
+      ring_base_q    <= '0;
+      bitmap_base_q  <= '0;
+    end else begin
+      for (int unsigned size_class = 0; size_class < NumClasses; size_class++) begin
+        ring_lines_q[size_class] <= LineAddrW'(slots_q[size_class][SectorCountW-1:4])
+                                  + LineAddrW'(|slots_q[size_class][3:0]);
+        bitmap_lines_q[size_class] <= LineAddrW'(slots_q[size_class][SectorCountW-1:9])
+                                    + LineAddrW'(|slots_q[size_class][8:0]);
+      end
+      ring_base_q   <= cfg_i.ring_base[NearAddrW-1:6];
+      bitmap_base_q <= cfg_i.bitmap_base[NearAddrW-1:6];
+    end
   end
 
   // The bases are a running sum over the classes. One class is added per
@@ -50,11 +73,11 @@ module mtc_alloc_layout
       ring_line_q   <= '0;
       bitmap_line_q <= '0;
     end else begin
-      ring_line_q[0]   <= cfg_i.ring_base[NearAddrW-1:6] + LineAddrW'(SaveLines);
-      bitmap_line_q[0] <= cfg_i.bitmap_base[NearAddrW-1:6];
+      ring_line_q[0]   <= ring_base_q + LineAddrW'(SaveLines);
+      bitmap_line_q[0] <= bitmap_base_q;
       for (int unsigned size_class = 1; size_class < NumClasses; size_class++) begin
-        ring_line_q[size_class] <= ring_line_q[size_class-1] + ring_lines[size_class-1];
-        bitmap_line_q[size_class] <= bitmap_line_q[size_class-1] + bitmap_lines[size_class-1];
+        ring_line_q[size_class] <= ring_line_q[size_class-1] + ring_lines_q[size_class-1];
+        bitmap_line_q[size_class] <= bitmap_line_q[size_class-1] + bitmap_lines_q[size_class-1];
       end
     end
   end
@@ -77,5 +100,5 @@ module mtc_alloc_layout
 
   assign ready_o = settle_q == SettleW'(SettleCycles);
 
-  `MTC_ASSERT_INIT(SettleCoversChain, SettleCycles > NumClasses)
+  `MTC_ASSERT_INIT(SettleCoversChain, SettleCycles > NumClasses + 2)
 endmodule
