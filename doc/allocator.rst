@@ -150,8 +150,9 @@ bitmap line wait for each other anyway.
 Free
 ----
 
-A free of class c is converted to a slot index and checked against N and the
-bump pointer. It is also compared with every entry in the prefetch of its
+A free is taken into a two-entry queue, so ``free_ready_o`` is low only while
+that queue is full or the layout is settling. From there it is converted to a
+slot index and checked against N and the bump pointer. It is also compared with every entry in the prefetch of its
 class, because a slot in the prefetch has its bit set and the bitmap alone
 would not show a second free. A match is a double free
 (``ErrAllocDoubleFree``) and drops the free. Then the bitmap bit is read, and

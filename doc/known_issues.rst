@@ -94,20 +94,6 @@ decoder paths were found before its latest changes.
        addresses and ``u_exec.x2_base_q`` and ``x2_sel_q``, -698 to -438 ps
      - The sequence at the queue head is read, planned and turned into
        even and odd bank addresses in one cycle.
-   * - ``mtc_alloc``, ``req_i`` to ``req_ready_o``, -817 ps
-     - The ready output is combinational from the request through a chain
-       of carry logic (a class comparison), so the input-to-output budget of
-       450 ps is far exceeded.
-   * - ``mtc_alloc``, ``cfg_i`` to ``free_ready_o``, -761 ps
-     - Also combinational from input to output, through arithmetic on the
-       layout registers.
-   * - ``mtc_alloc``, ``cfg_i`` to ``bump_q``, ``ring_count_q``,
-       ``free_inbound_q``, ``rsp_o``, ``u_refill`` and the ring and bitmap
-       lines of ``u_layout``, -299 to -184 ps
-     - Ring and bitmap addresses and slot limits are computed from the
-       layout registers in the same cycle as the pointer update. The layout
-       registers only change while the block is disabled, so the sums could
-       be registered.
    * - ``mtc_comp``, ``u_pagebuf.page_half_o`` to the page buffer read
        addresses and enables and to ``u_match.source_q``, ``issue_src_q``
        and ``cmp_offset_q``, -151 to -55 ps
@@ -128,10 +114,16 @@ Open weaknesses
 
    * - Item
      - Reason
-   * - Allocator and migration timing
-     - The allocator's answer sector, free-frame count and refill head, and
-       the bandwidth cap's sums, were restructured for 2,500 ps by reading
-       the logic. No timing run of these units has confirmed them.
+   * - Allocator timing margin
+     - The allocator meets 2,500 ps before placement with 7.5 ps to spare
+       (``make synth MTC_UNIT=mtc_alloc``). The worst path runs from the
+       refill class register of ``u_refill`` to ``req_ready_o``, and about
+       1,000 ps of it is the buffer tree on that register, which feeds every
+       per-class compare. Placement can take the margin away, in which case
+       the request side needs its own copy of the refill class register.
+   * - Migration timing
+     - The bandwidth cap's sums were restructured for 2,500 ps by reading
+       the logic.
    * - Slot ownership check
      - The migration engine's ``SlotHeldOnce`` check counts a promotion's
        old far slot as held until its unlock is sent, although the slot is

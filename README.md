@@ -141,7 +141,7 @@ models are in `syn/macros.v`.
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
 | `mtc_migrate` | 63,968 | 9,110 | none | +313 | 0 | 161 s |
 | `mtc_comp` | 125,377 | 32,161 | 64 `fakeregfile_128x64` | -151 | 103 | 682 s |
-| `mtc_alloc` | 96,969 | 12,166 | none | -817 | 391 | 465 s |
+| `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
 | `mtc_decomp` | 156,306 | 26,668 | 28 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | -1,820 | 517 | 943 s |
 | `mtc_host` | not finished | | | | | |
 | `mtc_meta` | not finished | | | | | over an hour |
