@@ -14,14 +14,21 @@ VERILATOR_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert --timing \
 
 export BUILD VERILATOR VERILATOR_TB_FLAGS JOBS
 
-.PHONY: all lint test elab model coverage formal mutants synth synth-units pnr gates clean
+.PHONY: all lint format test elab model coverage formal mutants synth synth-units pnr gates clean
 
 all: lint elab test
 
-# Lint every shipped file list with Verilator and slang
+# Lint every shipped file list with Verilator and slang, and check that every
+# RTL file is formatted with the committed Verible settings
+RTL_SOURCES := $(shell grep -v '^+' $(RTL_F)) rtl/common/mtc_assert.svh
+VERIBLE_FLAGS := --flagfile=rtl/lint/verible.flags
 lint:
 	$(VERILATOR) --lint-only -Wall $(VLT) -f $(RTL_F) --top-module $(TOP)
 	slang -f $(RTL_F) --top $(TOP) -q -Werror --error-limit=50
+	verible-verilog-format $(VERIBLE_FLAGS) --verify $(RTL_SOURCES)
+
+format:
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(RTL_SOURCES)
 
 # Yosys reads the whole design and checks it structurally
 elab:
