@@ -34,6 +34,17 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top_empty_ring_storm``
+     - Classes 1 and 2 are given 3 and 4 slots, and the test expects every
+       slot in use by the end of its quiet phase. With the compressor that
+       keeps the scan rate, class 2 ends with 2 of its 4 slots on seed 1
+       (and fails likewise on seeds 3 and 4, passes on 2 and 5), because
+       after the hand wraps the sweep keeps choosing class-1 pages, whose
+       ring is dry, and each of those costs a compression before it aborts.
+       No slot is lost: a 120,000-cycle quiet phase brings class 2 to 3
+       slots. The specification sets no rule on how the sweep shares its
+       turns between classes, so either such a rule is added or the test's
+       expectation changes.
    * - ``comp_synthetic_rate``
      - Literals are packed only once the match that ends their run has been
        found, at 16 bytes a cycle, so a long literal run that ends late in
