@@ -1,4 +1,9 @@
-// Sequence queue between parser and executor, three in and three out a cycle
+// Sequence queue between parser and executor, three in and three out a cycle.
+// The first three entries are also held in a head window of flops, so the
+// executor plans from registers rather than through the read-pointer mux.
+// The window is refilled in the same cycle as the pop and push that change
+// it, from the entries behind it or straight from the pushed sequences, so
+// it adds no cycle between parser and executor.
 module mtc_decomp_seq_queue
   import mtc_decomp_pkg::*;
 #(
@@ -19,16 +24,13 @@ module mtc_decomp_seq_queue
 
   localparam int unsigned PtrW = $clog2(Depth);
   localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned Reach = 2 * Lanes;
 
   decomp_seq_t              storage_q   [Depth];
   logic        [  PtrW-1:0] write_ptr_q;
   logic        [  PtrW-1:0] read_ptr_q;
   logic        [CountW-1:0] count_q;
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_head
-    assign head_o[lane]       = storage_q[read_ptr_q+PtrW'(lane)];
-    assign head_valid_o[lane] = (count_q > CountW'(lane));
-  end
+  decomp_seq_t [ Lanes-1:0] head_q;
 
   assign free_o = SeqFreeW'(CountW'(Depth) - count_q);
 
@@ -54,7 +56,53 @@ module mtc_decomp_seq_queue
     end
   end
 
+  // Entries from the head on, with the pushed ones behind the last held
+  decomp_seq_t [Reach-1:0] ahead;
+
+  for (genvar slot = 0; slot < Reach; slot++) begin : g_ahead
+    decomp_seq_t held;
+
+    if (slot < Lanes) begin : g_window
+      assign held = head_q[slot];
+    end else begin : g_storage
+      assign held = storage_q[read_ptr_q+PtrW'(slot)];
+    end
+
+    always_comb begin
+      ahead[slot] = held;
+      if (count_q <= CountW'(slot)) begin
+        ahead[slot] = data_i[0];
+        for (int unsigned lane = 1; lane < Lanes; lane++) begin
+          if (CountW'(slot) - count_q == CountW'(lane)) ahead[slot] = data_i[lane];
+        end
+      end
+    end
+  end
+
+  // Head window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        head_q[lane] <= ahead[lane+32'(pop_i)];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_head
+    assign head_o[lane]       = head_q[lane];
+    assign head_valid_o[lane] = (count_q > CountW'(lane));
+  end
+
   `MTC_ASSERT_INIT(DepthIsPowerOfTwo, (1 << PtrW) == Depth)
+  `MTC_ASSERT_INIT(WindowInQueue, Reach <= Depth)
   `MTC_ASSERT(PushFits, SeqFreeW'(push_i) <= free_o || clear_i, clk_i, rst_ni)
   `MTC_ASSERT(PopHeld, (CountW'(pop_i) <= count_q) || clear_i, clk_i, rst_ni)
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_head_check
+    `MTC_ASSERT(HeadMatchesStorage,
+                count_q > CountW'(lane) |-> head_q[lane] == storage_q[read_ptr_q+PtrW'(lane)],
+                clk_i, rst_ni)
+  end
 endmodule
