@@ -259,6 +259,17 @@ or match length has a single extension byte costs no extra cycle, because
 the byte sits in the window next to its token or offset. Longer extension
 runs are summed eight bytes a cycle in their own states.
 
+The token path has to finish in one cycle, because three tokens are found
+one behind the other. We therefore keep wide adders off it. The window is
+rotated by the read position instead of indexed once per byte, and every
+stream bound is compared against the distance from the read position to
+the stored length or to the last arrived word, which is taken once per
+cycle. The second and third sequences add small output gains and stream
+steps that are summed before the single wide add to ``op_q`` and ``ip_q``.
+A literal extension that ends moves the read position by 256 bytes for each
+255-byte and then by the last byte, which is one add from
+``ip_q + lit_q + 1``.
+
 A long literal run can end far beyond the window, so its offset is read only
 once the stream has arrived that far. While the parser waits for it, the
 literals go into the queue as a sequence of their own (no match), and the
@@ -266,6 +277,13 @@ match follows later as a sequence with no literals. The executor therefore
 plans a beat only when both 32-byte words of its literal window have arrived,
 or the whole stream has. Every check of the literal run (page end, stored
 length and end rules) is made before the literals are sent.
+
+The first three queue entries are also held in a head window of flops,
+which the executor plans from. The window is rebuilt every cycle from the
+entries behind the ones popped, taken from the queue storage or straight
+from the sequences being pushed, so a sequence reaches the executor in the
+cycle after its push, as it would without the window. Only the pop count
+arrives late, and it drives a four-way select in front of the window flops.
 
 The executor turns sequences into 16-byte output beats in three stages:
 

@@ -73,7 +73,7 @@ module mtc_decomp_parser
   logic [PosW-1:0] lit_q, lit_d;
   logic [PosW-1:0] lit_src_q, lit_src_d;
   logic [7:0] token_q, token_d;
-  logic [PosW-1:0] match_start_q, match_start_d;
+  logic [PosW-1:0] match_len_q, match_len_d;
   logic [OffsetW-1:0] offset_q, offset_d;
   logic [PosW+1:0] match_end_q, match_end_d;
   err_code_e err_q, err_d;
@@ -88,7 +88,7 @@ module mtc_decomp_parser
   assign all_arrived = WordW'(arrived_i) >= total_words;
 
   // Window fill
-  logic [      7:0] window_q     [WindowBytes];
+  logic [WindowBytes-1:0][7:0] window_q;
   logic [WordW-1:0] ready_q;
   logic [WordW-1:0] fetch_q;
   logic             back_valid_q;
@@ -139,21 +139,41 @@ module mtc_decomp_parser
     end
   end
 
-  // Bytes from the read position on
+  // Bytes from the read position on. The window is rotated by the read
+  // position and every bound is compared against one difference taken from
+  // ip_q, so no per-byte adder sits at the head of the token path.
+  logic [WindowBytes-1:0][7:0] turned;
+  logic                         turned_unused;
+  logic [               PosW-1:0] fill_end;
+  logic [                 PosW:0] fill_room;
+  logic [                 PosW:0] rem;
+  logic                           rem_ok;
   logic [PeekBytes-1:0][7:0] peek;
   logic [PeekBytes-1:0]      peek_avail;
 
+  always_comb begin
+    turned = window_q;
+    for (int unsigned stage = 0; stage < SlotW; stage++) begin
+      if (ip_q[stage]) turned = (8 * WindowBytes)'({turned, turned} >> (8 << stage));
+    end
+  end
+
+  assign turned_unused = ^turned[WindowBytes-1:PeekBytes];
+  assign fill_end  = ({ready_q, 5'd0} < length) ? {ready_q, 5'd0} : length;
+  assign fill_room = {1'b0, fill_end} - {1'b0, ip_q};
+  assign rem       = {1'b0, length} - {1'b0, ip_q};
+  assign rem_ok    = !rem[PosW];
+
   for (genvar k = 0; k < PeekBytes; k++) begin : g_peek
-    logic [PosW-1:0] pos;
-    assign pos           = ip_q + PosW'(k);
-    assign peek[k]       = window_q[pos[SlotW-1:0]];
-    assign peek_avail[k] = (pos[PosW-1:5] < ready_eff) && (pos < length);
+    assign peek[k]       = turned[k];
+    assign peek_avail[k] = !fill_room[PosW] && (fill_room[PosW-1:0] > PosW'(k));
   end
 
   // Token fields
   logic [     3:0] lit_nibble;
   logic [     3:0] match_nibble;
   logic [PosW-1:0] token_q_pos;
+  logic [     5:0] after_rel;
 
   assign lit_nibble   = peek[0][7:4];
   assign match_nibble = (state_q == ParseToken) ? peek[0][3:0] : token_q[3:0];
@@ -161,6 +181,9 @@ module mtc_decomp_parser
 
   // After the literal run: offset position, run length, offset bytes
   logic [   PosW-1:0] after_pos;
+  logic               after_past;
+  logic               after_end;
+  logic               after_tight;
   logic [   PosW-1:0] after_lit;
   logic [   PosW-1:0] after_lit_src;
   logic [OffsetW-1:0] after_offset;
@@ -171,17 +194,22 @@ module mtc_decomp_parser
   always_comb begin
     if (state_q == ParseToken) begin
       after_pos          = token_q_pos;
+      after_rel          = 6'd1 + 6'(lit_nibble);
       after_lit          = PosW'(lit_nibble);
       after_lit_src      = ip_q + PosW'(1);
       after_offset       = {peek[6'(lit_nibble)+6'd2], peek[6'(lit_nibble)+6'd1]};
       after_offset_avail = peek_avail[6'(lit_nibble)+6'd2];
     end else begin
       after_pos          = ip_q;
+      after_rel          = '0;
       after_lit          = lit_q;
       after_lit_src      = lit_src_q;
       after_offset       = {peek[1], peek[0]};
       after_offset_avail = peek_avail[1];
     end
+    after_past        = !rem_ok || (rem[PosW-1:0] < PosW'(after_rel));
+    after_end         = rem_ok && (rem[PosW-1:0] == PosW'(after_rel));
+    after_tight       = !rem_ok || (rem[PosW-1:0] < PosW'(after_rel) + PosW'(8));
     after_match_start = op_q + after_lit;
     after_match_end   = (PosW + 2)'(after_match_start) + (PosW + 2)'(match_nibble) + (PosW + 2)'(MinMatch);
   end
@@ -197,10 +225,16 @@ module mtc_decomp_parser
 
   assign ext_margin = (state_q == ParseLitExt) ? PosW'(16) : PosW'(5);
 
+  // A literal run ends 256 stream bytes on for every 255 in its extension
+  logic [PosW-1:0] ip_lit_next;
+
+  assign ip_lit_next = ip_q + lit_q + PosW'(1);
+
+  logic [ExtBytes-1:0] ext_legal;
+
   for (genvar k = 0; k < ExtBytes; k++) begin : g_ext
-    logic legal;
-    assign legal     = (ip_q + PosW'(k) + ext_margin) <= length;
-    assign ext_ok[k] = legal && peek_avail[k];
+    assign ext_legal[k] = rem_ok && (rem[PosW-1:0] >= PosW'(k) + ext_margin);
+    assign ext_ok[k]    = ext_legal[k] && peek_avail[k];
   end
 
   always_comb begin
@@ -210,8 +244,7 @@ module mtc_decomp_parser
     end
     ext_end_byte = peek[ext_run[ExtCountW-2:0]];
     ext_end_ok = (ext_run != ExtCountW'(ExtBytes)) && ext_ok[ext_run[ExtCountW-2:0]];
-    ext_end_legal = (ext_run == ExtCountW'(ExtBytes))
-                 || ((ip_q + PosW'(ext_run) + ext_margin) <= length);
+    ext_end_legal = (ext_run == ExtCountW'(ExtBytes)) || ext_legal[ext_run[ExtCountW-2:0]];
     ext_sum = (PosW + 2)'({ext_run, 8'd0}) - (PosW + 2)'(ext_run);
   end
 
@@ -225,12 +258,12 @@ module mtc_decomp_parser
   logic                 match_ext_fast;
   logic [     PosW+1:0] match_ext_end;
 
-  assign lit_ext_fast = peek_avail[1] && (peek[1] != 8'hFF) && ((ip_q + PosW'(17)) <= length);
+  assign lit_ext_fast = peek_avail[1] && (peek[1] != 8'hFF) && rem_ok && (rem[PosW-1:0] >= PosW'(17));
   assign lit_ext_len = PosW'(15) + PosW'(peek[1]);
   assign match_ext_at = (state_q == ParseToken) ? 6'(lit_nibble) + 6'd3 : 6'd2;
   assign match_ext_byte = peek[match_ext_at];
   assign match_ext_fast = peek_avail[match_ext_at] && (match_ext_byte != 8'hFF)
-                       && ((after_pos + PosW'(7)) <= length);
+                       && rem_ok && (rem[PosW-1:0] >= PosW'(after_rel) + PosW'(7));
   assign match_ext_end = after_match_end + (PosW + 2)'(match_ext_byte);
 
   // Further sequences of a cycle, each taken when it and every one before
@@ -243,35 +276,39 @@ module mtc_decomp_parser
     logic [PosW-1:0] ip_next;
     logic [PosW-1:0] match_start;
     logic [PosW+1:0] match_end;
+    logic [     7:0] gain;
   } lane_t;
 
+  // Output positions are summed as small gains over op_q, and stream
+  // positions as small steps over ip_q, so each lane ends in one wide adder
+  // rather than a chain of them.
   function automatic lane_t lane_eval(
       input logic open, input logic space, input logic [5:0] at, input logic [PosW-1:0] op,
-      input logic [PeekBytes-1:0][7:0] bytes, input logic [PeekBytes-1:0] avail,
-      input logic [PosW-1:0] ip, input logic [PosW-1:0] limit);
+      input logic [7:0] gain, input logic [PeekBytes-1:0][7:0] bytes,
+      input logic [PeekBytes-1:0] avail, input logic [PosW-1:0] ip, input logic [PosW:0] room);
     lane_t            lane;
     logic  [     3:0] lit;
     logic  [     3:0] match;
-    logic  [PosW-1:0] token_pos;
-    logic  [PosW-1:0] pos;
     logic  [     5:0] offset_at;
+    logic  [     7:0] start_gain;
 
     lit = bytes[at][7:4];
     match = bytes[at][3:0];
     offset_at = at + 6'd1 + 6'(lit);
-    token_pos = ip + PosW'(at);
-    pos = token_pos + PosW'(1) + PosW'(lit);
-    lane.match_start = op + PosW'(lit);
-    lane.match_end = (PosW + 2)'(lane.match_start) + (PosW + 2)'(match) + (PosW + 2)'(MinMatch);
+    start_gain = gain + 8'(lit);
+    lane.gain = start_gain + 8'(match) + 8'(MinMatch);
+    lane.match_start = op + PosW'(start_gain);
+    lane.match_end = (PosW + 2)'(op) + (PosW + 2)'(lane.gain);
     lane.ok          = open && space && avail[at] && lit != 4'hF && match != 4'hF
-                    && (pos + PosW'(8) <= limit) && avail[offset_at+6'd1];
+                    && !room[PosW] && (PosW'(offset_at) + PosW'(8) <= room[PosW-1:0])
+                    && avail[offset_at+6'd1];
     lane.seq = '{
-        lit_src: StreamLenW'(token_pos + PosW'(1)),
+        lit_src: StreamLenW'(ip + PosW'(at + 6'd1)),
         lit_len: PosW'(lit),
         offset: {bytes[offset_at+6'd1], bytes[offset_at]},
         match_len: PosW'(match) + PosW'(MinMatch)
     };
-    lane.ip_next = pos + PosW'(2);
+    lane.ip_next = ip + PosW'(7'(offset_at) + 7'd2);
     return lane;
   endfunction
 
@@ -295,6 +332,7 @@ module mtc_decomp_parser
   decomp_seq_t                first;
   logic        [         5:0] at_b;
   logic        [         5:0] at_c;
+  logic        [         7:0] gain_a;
   lane_t                      lane_b;
   lane_t                      lane_c;
 
@@ -303,18 +341,20 @@ module mtc_decomp_parser
   assign seq_ready = (lane_free != '0);
   assign at_b = 6'd3 + 6'(lit_nibble);
   assign at_c = at_b + 6'd3 + 6'(peek[at_b][7:4]);
+  assign gain_a = 8'(lit_nibble) + 8'(match_nibble) + 8'(MinMatch);
   assign lane_b = lane_eval(
-      1'b1, lane_free >= SeqFreeW'(2), at_b, PosW'(after_match_end), peek, peek_avail, ip_q, length
+      1'b1, lane_free >= SeqFreeW'(2), at_b, op_q, gain_a, peek, peek_avail, ip_q, rem
   );
   assign lane_c = lane_eval(
       lane_b.ok,
       lane_free >= SeqFreeW'(3),
       at_c,
-      PosW'(lane_b.match_end),
+      op_q,
+      lane_b.gain,
       peek,
       peek_avail,
       ip_q,
-      length
+      rem
   );
 
   // Next state
@@ -329,7 +369,7 @@ module mtc_decomp_parser
     lit_d         = lit_q;
     lit_src_d     = lit_src_q;
     token_d       = token_q;
-    match_start_d = match_start_q;
+    match_len_d   = match_len_q;
     offset_d      = offset_q;
     match_end_d   = match_end_q;
     err_d         = err_q;
@@ -342,7 +382,7 @@ module mtc_decomp_parser
       end
 
       ParseToken: begin
-        if (ip_q >= length) begin
+        if (!rem_ok || rem[PosW-1:0] == '0) begin
           state_d = ParseError;
           err_d   = ErrFmtInputOver;
         end else if (peek_avail[0] && lit_nibble == 4'hF && lit_ext_fast) begin
@@ -353,8 +393,8 @@ module mtc_decomp_parser
           if ((PosW + 2)'(op_q) + (PosW + 2)'(lit_ext_len) > (PosW + 2)'(PageEnd)) begin
             state_d = ParseError;
             err_d   = ErrFmtLiteralOver;
-          end else if ((PosW + 2)'(ip_q) + (PosW + 2)'(2) + (PosW + 2)'(lit_ext_len)
-                       > (PosW + 2)'(length)) begin
+          end else if (!rem_ok || (PosW + 1)'(2) + (PosW + 1)'(lit_ext_len)
+                       > (PosW + 1)'(rem[PosW-1:0])) begin
             state_d = ParseError;
             err_d   = ErrFmtInputOver;
           end else begin
@@ -375,13 +415,13 @@ module mtc_decomp_parser
         if (ext_end_ok) begin
           lit_d = lit_q + PosW'(ext_sum) + PosW'(ext_end_byte);
           lit_src_d = ip_q + PosW'(ext_run) + PosW'(1);
-          ip_d = ip_q + PosW'(ext_run) + PosW'(1) + lit_d;
+          ip_d = ip_lit_next + PosW'({ext_run, ext_end_byte});
           if ((PosW+2)'(op_q) + (PosW+2)'(lit_q) + ext_sum + (PosW+2)'(ext_end_byte)
               > (PosW+2)'(PageEnd)) begin
             state_d = ParseError;
             err_d   = ErrFmtLiteralOver;
-          end else if ((PosW+2)'(ip_d) > (PosW+2)'(length)
-                       || (PosW+2)'(lit_src_d) + (PosW+2)'(lit_d) > (PosW+2)'(length)) begin
+          end else if (!rem_ok || (PosW + 2)'(lit_q) + (PosW + 2)'(1)
+                       + (PosW + 2)'({ext_run, ext_end_byte}) > (PosW + 2)'(rem[PosW-1:0])) begin
             state_d = ParseError;
             err_d   = ErrFmtInputOver;
           end else begin
@@ -421,9 +461,10 @@ module mtc_decomp_parser
           first.lit_src   = StreamLenW'(lit_src_q);
           first.lit_len   = lit_q;
           first.offset    = offset_q;
-          first.match_len = PosW'(match_end_d) - match_start_q;
+          first.match_len = match_len_q + PosW'(ext_sum) + PosW'(ext_end_byte);
         end else begin
           match_end_d = match_end_q + ext_sum;
+          match_len_d = match_len_q + PosW'(ext_sum);
           ip_d = ip_q + PosW'(ext_run);
           if (ext_run != '0 && match_end_d > (PosW + 2)'(PageEnd)) begin
             state_d = ParseError;
@@ -441,17 +482,17 @@ module mtc_decomp_parser
 
     // Literal run done: last sequence, end rules, offset and match
     if (state_q == ParseLitEnd || (state_q == ParseToken && peek_avail[0]
-                                   && ip_q < length && lit_nibble != 4'hF)) begin
+                                   && rem_ok && rem[PosW-1:0] != '0 && lit_nibble != 4'hF)) begin
       first.lit_src = StreamLenW'(after_lit_src);
       first.lit_len = after_lit;
       first.offset  = after_offset;
-      if (after_pos > length) begin
+      if (after_past) begin
         state_d = ParseError;
         err_d   = ErrFmtInputOver;
       end else if (after_match_start > PageEnd) begin
         state_d = ParseError;
         err_d   = ErrFmtLiteralOver;
-      end else if (after_pos == length) begin
+      end else if (after_end) begin
         if (after_match_start != PageEnd) begin
           state_d = ParseError;
           err_d   = ErrFmtShort;
@@ -470,7 +511,7 @@ module mtc_decomp_parser
         end else begin
           state_d = state_q;
         end
-      end else if (after_match_start > MatchLimit || after_pos + PosW'(8) > length) begin
+      end else if (after_match_start > MatchLimit || after_tight) begin
         state_d = ParseError;
         err_d   = ErrFmtEndRule;
       end else if (!after_offset_avail) begin
@@ -513,7 +554,7 @@ module mtc_decomp_parser
         ip_d          = after_pos + PosW'(2);
         lit_d         = after_lit;
         lit_src_d     = after_lit_src;
-        match_start_d = after_match_start;
+        match_len_d   = PosW'(match_nibble) + PosW'(MinMatch);
         offset_d      = after_offset;
         match_end_d   = after_match_end;
       end else if (after_match_end > (PosW + 2)'(PageEnd)) begin
@@ -540,11 +581,11 @@ module mtc_decomp_parser
     if (state_q == ParseToken && emit && !emit_last && match_nibble != 4'hF && lane_c.ok) begin
       emit_extra = 2'd2;
       ip_d       = lane_c.ip_next;
-      op_d       = PosW'(lane_c.match_end);
+      op_d       = op_q + PosW'(lane_c.gain);
     end else if (state_q == ParseToken && emit && !emit_last && match_nibble != 4'hF && lane_b.ok) begin
       emit_extra = 2'd1;
       ip_d       = lane_b.ip_next;
-      op_d       = PosW'(lane_b.match_end);
+      op_d       = op_q + PosW'(lane_b.gain);
     end
 
     if (start_i) begin
@@ -568,7 +609,7 @@ module mtc_decomp_parser
       lit_q         <= '0;
       lit_src_q     <= '0;
       token_q       <= '0;
-      match_start_q <= '0;
+      match_len_q   <= '0;
       offset_q      <= '0;
       match_end_q   <= '0;
       err_q         <= ErrNone;
@@ -579,7 +620,7 @@ module mtc_decomp_parser
       lit_q         <= lit_d;
       lit_src_q     <= lit_src_d;
       token_q       <= token_d;
-      match_start_q <= match_start_d;
+      match_len_q   <= match_len_d;
       offset_q      <= offset_d;
       match_end_q   <= match_end_d;
       err_q         <= err_d;
