@@ -78,13 +78,26 @@ module mtc_decomp_parser
   logic [PosW+1:0] match_end_q, match_end_d;
   err_code_e err_q, err_d;
 
-  // Stream limits
-  logic [ PosW-1:0] length;
+  // Stream limits. The stored length is registered, because it heads every
+  // bound compare of the token path and comes from outside the parser. Only
+  // the start checks use the port, and the job reads the register from its
+  // first token on.
+  logic [ PosW-1:0] start_length;
+  logic [ PosW-1:0] length_q;
   logic [WordW-1:0] total_words;
   logic             all_arrived;
 
-  assign length      = PosW'(length_i);
-  assign total_words = WordW'((length + PosW'(31)) >> 5);
+  assign start_length = PosW'(length_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      length_q <= '0;
+    end else begin
+      length_q <= start_length;
+    end
+  end
+
+  assign total_words = WordW'((length_q + PosW'(31)) >> 5);
   assign all_arrived = WordW'(arrived_i) >= total_words;
 
   // Window fill
@@ -139,17 +152,18 @@ module mtc_decomp_parser
     end
   end
 
-  // Bytes from the read position on. The window is rotated by the read
-  // position and every bound is compared against one difference taken from
-  // ip_q, so no per-byte adder sits at the head of the token path.
+  // Bytes from the read position on. We rotate the window by the read
+  // position and compare every bound with one distance from ip_q, to keep
+  // per-byte adders off the token path. The arrived limit uses ready_q rather
+  // than ready_eff, as the two differ only below the read position.
   logic [WindowBytes-1:0][7:0] turned;
-  logic                         turned_unused;
-  logic [               PosW-1:0] fill_end;
-  logic [                 PosW:0] fill_room;
-  logic [                 PosW:0] rem;
-  logic                           rem_ok;
-  logic [PeekBytes-1:0][7:0] peek;
-  logic [PeekBytes-1:0]      peek_avail;
+  logic                        turned_unused;
+  logic [         PosW-1:0]      fill_end;
+  logic [           PosW:0]      fill_room;
+  logic [           PosW:0]      rem;
+  logic                        rem_ok;
+  logic [  PeekBytes-1:0][7:0] peek;
+  logic [  PeekBytes-1:0]      peek_avail;
 
   always_comb begin
     turned = window_q;
@@ -159,9 +173,9 @@ module mtc_decomp_parser
   end
 
   assign turned_unused = ^turned[WindowBytes-1:PeekBytes];
-  assign fill_end  = ({ready_q, 5'd0} < length) ? {ready_q, 5'd0} : length;
+  assign fill_end  = ({ready_q, 5'd0} < length_q) ? {ready_q, 5'd0} : length_q;
   assign fill_room = {1'b0, fill_end} - {1'b0, ip_q};
-  assign rem       = {1'b0, length} - {1'b0, ip_q};
+  assign rem       = {1'b0, length_q} - {1'b0, ip_q};
   assign rem_ok    = !rem[PosW];
 
   for (genvar k = 0; k < PeekBytes; k++) begin : g_peek
@@ -225,7 +239,7 @@ module mtc_decomp_parser
 
   assign ext_margin = (state_q == ParseLitExt) ? PosW'(16) : PosW'(5);
 
-  // A literal run ends 256 stream bytes on for every 255 in its extension
+  // Each 255 byte of a literal extension moves the next token 256 bytes on
   logic [PosW-1:0] ip_lit_next;
 
   assign ip_lit_next = ip_q + lit_q + PosW'(1);
@@ -590,8 +604,10 @@ module mtc_decomp_parser
 
     if (start_i) begin
       emit_extra = 2'd0;
-      state_d = (length == '0 || length > PosW'(StreamMaxBytes)) ? ParseError : ParseToken;
-      err_d   = (length == '0 || length > PosW'(StreamMaxBytes)) ? ErrFmtLengthField : ErrNone;
+      state_d = (start_length == '0 || start_length > PosW'(StreamMaxBytes)) ? ParseError
+                                                                              : ParseToken;
+      err_d   = (start_length == '0 || start_length > PosW'(StreamMaxBytes)) ? ErrFmtLengthField
+                                                                              : ErrNone;
       ip_d    = '0;
       op_d    = '0;
       emit    = 1'b0;
@@ -687,7 +703,7 @@ module mtc_decomp_parser
   always_comb begin
     token_fed = (state_q == ParseToken) && seq_ready && all_arrived && !start_i && !stop_i;
     for (int unsigned k = 0; k < PeekBytes; k++) begin
-      if (k < TokenBytes && !peek_avail[k] && (ip_q + PosW'(k) < length)) token_fed = 1'b0;
+      if (k < TokenBytes && !peek_avail[k] && (ip_q + PosW'(k) < length_q)) token_fed = 1'b0;
     end
   end
 
