@@ -259,16 +259,17 @@ or match length has a single extension byte costs no extra cycle, because
 the byte sits in the window next to its token or offset. Longer extension
 runs are summed eight bytes a cycle in their own states.
 
-The token path has to finish in one cycle, because three tokens are found
-one behind the other. We therefore keep wide adders off it. The window is
-rotated by the read position instead of indexed once per byte, and every
-stream bound is compared against the distance from the read position to
-the stored length or to the last arrived word, which is taken once per
-cycle. The second and third sequences add small output gains and stream
-steps that are summed before the single wide add to ``op_q`` and ``ip_q``.
-A literal extension that ends moves the read position by 256 bytes for each
-255-byte and then by the last byte, which is one add from
-``ip_q + lit_q + 1``.
+The token path has to finish in one cycle, because the three tokens of a
+cycle are found one behind the other, so we keep wide adders off it. The
+window is rotated by the read position rather than indexed once per byte.
+Every stream bound is compared with one of two distances taken once a
+cycle, from the read position to the stored length and to the end of the
+arrived words. The stored length is registered for the same reason, and
+only the start checks read it from the port. The second and third sequences sum small output and stream
+steps first and then make a single wide add to ``op_q`` and ``ip_q``. When a
+literal extension ends, every 255 byte moves the next token 256 bytes on,
+so the new read position is one add of the extension count and last byte
+to ``ip_q + lit_q + 1``.
 
 A long literal run can end far beyond the window, so its offset is read only
 once the stream has arrived that far. While the parser waits for it, the

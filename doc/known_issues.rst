@@ -143,14 +143,18 @@ Open weaknesses
        per read to one per failed line.
    * - Far-page latency margin
      - The last line of an ``LZ4_compress_default`` page returns its first
-       beat at most 413 cycles after AR with a metadata miss (median 409)
+       beat at most 414 cycles after AR with a metadata miss (median 409)
        and 344 with a hit, against 420. The miss spends 66 cycles to the
-       fill, 8 to the far AR, 61 to the first far beat, up to 276 decoding
+       fill, 8 to the far AR, 61 to the first far beat, up to 277 decoding
        and 2 to R (``make test``, ``top_perf_far_latency``). The same test
        run with 23 pages of each class instead of 16 (``+pages=23``) reaches
        416, so the margin is a few cycles. The decoder needs 256 cycles at 16
-       bytes a cycle, and took at most 277 from the first beat to the last
-       line over 504 corpus pages (``decomp_latency``).
+       bytes a cycle, and took at most 275 from the first beat to the last
+       line over 509 corpus pages (``decomp_latency``). The corpus is read
+       from the files of the build host, so these maxima move by a cycle or
+       two with its file set. The timing changes to the parser and the
+       sequence queue add no cycle, and the decoder bench reports the same
+       latencies with and without them.
    * - Decoder worst case
      - The slowest legal streams (zero-literal four-byte matches at offsets
        1 to 15, and at offset 1 throughout) end 355 cycles after their first
@@ -160,16 +164,21 @@ Open weaknesses
        the last line of either stream returns 490 cycles after AR
        (``top_worst_streams``).
    * - Decoder timing
-     - The decoder alone was synthesized with the stock flow and timed with
-       OpenSTA at the ASAP7 RVT slow corner before placement, at 2,500 ps
-       with an ideal clock. Two register-to-register paths miss. The plan
-       stage of the executor, fed from the sequence queue's read pointer
-       through its head multiplexer, misses by 384 ps (the executor alone
-       passes with 596 ps of slack, so the queue heads need a register
-       stage). The parser's token path (``ip_q``, ``op_q`` and the check
-       stage) misses by 380 ps. The stream CRC, which missed by 1,855 ps as
-       a bit-serial chain, passes with 528 ps of slack as XOR matrices. These
-       runs are outside the make targets and are no sign-off figure.
+     - The parser was synthesized alone with the stock flow (``make synth
+       MTC_UNIT=mtc_decomp_parser``) and its netlist timed register to
+       register with OpenSTA at the ASAP7 RVT slow corner before placement,
+       at 2,500 ps with an ideal clock. Every such path passes, the worst
+       with 522 ps of slack (into ``ip_q``), where the token path used to
+       miss by 380 ps. The target's own report still fails one path, from
+       ``ip_q`` to the ``read_o`` port by 87 ps, because a unit run gives
+       each port 40% of the period. In the decoder that output only feeds
+       the stream buffer's read. The sequence queue now hands the executor
+       its first three entries from flops, which takes the read-pointer mux
+       off the plan stage that missed by 384 ps, but a timing of the whole
+       decoder (``make synth MTC_UNIT=mtc_decomp``) with the new queue has
+       not finished, so that figure is still open. The stream CRC, which
+       missed by 1,855 ps as a bit-serial chain, passes with 528 ps of slack
+       as XOR matrices.
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
