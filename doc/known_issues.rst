@@ -164,21 +164,22 @@ Open weaknesses
        the last line of either stream returns 490 cycles after AR
        (``top_worst_streams``).
    * - Decoder timing
-     - The parser was synthesized alone with the stock flow (``make synth
-       MTC_UNIT=mtc_decomp_parser``) and its netlist timed register to
-       register with OpenSTA at the ASAP7 RVT slow corner before placement,
-       at 2,500 ps with an ideal clock. Every such path passes, the worst
-       with 522 ps of slack (into ``ip_q``), where the token path used to
-       miss by 380 ps. The target's own report still fails one path, from
-       ``ip_q`` to the ``read_o`` port by 87 ps, because a unit run gives
-       each port 40% of the period. In the decoder that output only feeds
-       the stream buffer's read. The sequence queue now hands the executor
-       its first three entries from flops, which takes the read-pointer mux
-       off the plan stage that missed by 384 ps, but a timing of the whole
-       decoder (``make synth MTC_UNIT=mtc_decomp``) with the new queue has
-       not finished, so that figure is still open. The stream CRC, which
-       missed by 1,855 ps as a bit-serial chain, passes with 528 ps of slack
-       as XOR matrices.
+     - The decoder was synthesized with the stock flow and its netlist timed
+       register to register with OpenSTA at the ASAP7 RVT slow corner before
+       placement, at 2,500 ps with an ideal clock. With the sequence queue's
+       head window in flops, every such path of the decoder passes (``make
+       synth MTC_UNIT=mtc_decomp``, 168,795 cells). The executor's plan stage,
+       which missed by 384 ps through the queue's read-pointer mux, has 381 ps
+       of slack, and the worst path left is the stream CRC at 351 ps. That
+       run still had the parser without its length register, so the target's
+       own report failed 203 endpoints on paths from the ``setup_i`` port
+       (40% of the period as input delay) through the stored length into the
+       parser, by up to 535 ps. The parser with the length register and the
+       rotated window (``make synth MTC_UNIT=mtc_decomp_parser``) passes every
+       register-to-register path with 522 ps of slack, and its report fails
+       only ``ip_q`` to the ``read_o`` port, by 87 ps under the unit's port
+       delay. In the decoder that output feeds the stream buffer's read. The
+       whole decoder has not yet been timed with this parser.
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
