@@ -274,6 +274,18 @@ or match length has a single extension byte costs no extra cycle, because
 the byte sits in the window next to its token or offset. Longer extension
 runs are summed eight bytes a cycle in their own states.
 
+The token path has to finish in one cycle, because the three tokens of a
+cycle are found one behind the other, so we keep wide adders off it. The
+window is rotated by the read position rather than indexed once per byte.
+Every stream bound is compared with one of two distances taken once a
+cycle, from the read position to the stored length and to the end of the
+arrived words. The stored length is registered for the same reason, and
+only the start checks read it from the port. The second and third sequences sum small output and stream
+steps first and then make a single wide add to ``op_q`` and ``ip_q``. When a
+literal extension ends, every 255 byte moves the next token 256 bytes on,
+so the new read position is one add of the extension count and last byte
+to ``ip_q + lit_q + 1``.
+
 A long literal run can end far beyond the window, so its offset is read only
 once the stream has arrived that far. While the parser waits for it, the
 literals go into the queue as a sequence of their own (no match), and the
@@ -281,6 +293,13 @@ match follows later as a sequence with no literals. The executor therefore
 plans a beat only when both 32-byte words of its literal window have arrived,
 or the whole stream has. Every check of the literal run (page end, stored
 length and end rules) is made before the literals are sent.
+
+The first three queue entries are also held in a head window of flops,
+which the executor plans from. The window is rebuilt every cycle from the
+entries behind the ones popped, taken from the queue storage or straight
+from the sequences being pushed, so a sequence reaches the executor in the
+cycle after its push, as it would without the window. Only the pop count
+arrives late, and it drives a four-way select in front of the window flops.
 
 The executor turns sequences into 16-byte output beats in three stages:
 
