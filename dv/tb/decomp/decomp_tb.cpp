@@ -95,6 +95,7 @@ struct Job {
 
   // Expectations
   RefDecode ref;
+  bool format_past_slverr = false;
   bool crc_ok = true;
   bool lz4_accept = false;
   bool expect_accept = false;
@@ -199,6 +200,12 @@ class Bench {
     int unreadable = job.input.slverr_beat >= 0 ? job.input.slverr_beat * kBeatBytes : 1 << 30;
     job.ref = ref_decode(stream.data(), job.length, unreadable);
     job.crc_ok = stream_crc(stream) == job.input.crc;
+
+    // A job reports the first fault it detects, and a length field that
+    // passes the stored length can be seen before the SLVERR beat arrives
+    if (job.input.slverr_beat >= 0) {
+      job.format_past_slverr = is_format_error(ref_decode(stream.data(), job.length, 1 << 30).code);
+    }
 
     std::vector<char> out(kPageBytes);
     int size = LZ4_decompress_safe(reinterpret_cast<const char*>(stream.data()), out.data(),
@@ -601,7 +608,8 @@ class Bench {
     } else if (!job.crc_ok) {
       codes.insert(ErrCrc);
     }
-    if (format_fault || (job.input.slverr_beat < 0 && !job.crc_ok && job.ref.code != ErrNone)) {
+    if (format_fault || job.format_past_slverr ||
+        (job.input.slverr_beat < 0 && !job.crc_ok && job.ref.code != ErrNone)) {
       for (uint32_t code = ErrFmtZeroOffset; code <= ErrFmtShort; ++code) codes.insert(code);
       codes.insert(ErrFmtLengthField);
     }
