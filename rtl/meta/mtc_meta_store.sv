@@ -1,4 +1,4 @@
-// Tag and entry storage of the metadata cache, with per-way flag flops
+// Tag, entry and flag storage of the metadata cache
 module mtc_meta_store
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
@@ -89,49 +89,98 @@ module mtc_meta_store
         ? write_row_q : ram_row[way];
   end
 
-  // Flags
-  logic [CacheWays-1:0] valid_q          [CacheSets];
-  logic [CacheWays-1:0] dirty_q          [CacheSets];
-  logic [CacheWays-1:0] referenced_q     [CacheSets];
-  logic [CacheWays-1:0] incompressible_q [CacheSets];
-  logic [PlruW-1:0]     plru_q           [CacheSets];
+  // Flags. Valid and dirty stay in flops for the single-cycle clear and the
+  // scan port. Referenced, incompressible and PLRU live in a register file
+  // read in stage 0, so they arrive with the stage 1 set.
+  typedef struct packed {
+    logic [CacheWays-1:0] referenced;
+    logic [CacheWays-1:0] incompressible;
+    logic [PlruW-1:0]     plru;
+  } set_bits_t;
 
-  for (genvar way = 0; way < CacheWays; way++) begin : g_flags
-    assign flags_o[way] = '{
-      valid: valid_q[set_i][way],
-      dirty: dirty_q[set_i][way],
-      referenced: referenced_q[set_i][way],
-      incompressible: incompressible_q[set_i][way]
-    };
-  end
+  localparam int unsigned SetBitsW = $bits(set_bits_t);
 
-  assign plru_o       = plru_q[set_i];
-  assign scan_dirty_o = valid_q[scan_set_i] & dirty_q[scan_set_i];
+  logic [CacheSets-1:0][CacheWays-1:0] valid_q;
+  logic [CacheSets-1:0][CacheWays-1:0] dirty_q;
+  logic [CacheWays-1:0]                valid;
+  logic [CacheWays-1:0]                dirty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int set = 0; set < CacheSets; set++) begin
-        valid_q[set]          <= '0;
-        dirty_q[set]          <= '0;
-        referenced_q[set]     <= '0;
-        incompressible_q[set] <= '0;
-        plru_q[set]           <= '0;
-      end
+      valid_q <= '0;
+      dirty_q <= '0;
     end else if (clear_i) begin
-      for (int set = 0; set < CacheSets; set++) begin
-        valid_q[set] <= '0;
-        dirty_q[set] <= '0;
-      end
+      valid_q <= '0;
+      dirty_q <= '0;
     end else if (flags_write_i) begin
       for (int way = 0; way < CacheWays; way++) begin
-        valid_q[set_i][way]          <= flags_i[way].valid;
-        dirty_q[set_i][way]          <= flags_i[way].dirty;
-        referenced_q[set_i][way]     <= flags_i[way].referenced;
-        incompressible_q[set_i][way] <= flags_i[way].incompressible;
+        valid_q[set_i][way] <= flags_i[way].valid;
+        dirty_q[set_i][way] <= flags_i[way].dirty;
       end
-      plru_q[set_i] <= plru_i;
     end
   end
+
+  assign valid        = valid_q[set_i];
+  assign dirty        = dirty_q[set_i];
+  assign scan_dirty_o = valid_q[scan_set_i] & dirty_q[scan_set_i];
+
+  // Set bits RAM
+  set_bits_t write_bits;
+  set_bits_t ram_bits;
+  set_bits_t bypass_bits_q;
+  logic      bypass_q;
+  set_bits_t bits;
+
+  always_comb begin
+    for (int way = 0; way < CacheWays; way++) begin
+      write_bits.referenced[way]     = flags_i[way].referenced;
+      write_bits.incompressible[way] = flags_i[way].incompressible;
+    end
+    write_bits.plru = plru_i;
+  end
+
+  mtc_ram_1r1w #(
+    .Width(SetBitsW),
+    .Depth(CacheSets)
+  ) u_bits (
+    .clk_i       (clk_i),
+    .write_i     (flags_write_i),
+    .write_addr_i(set_i),
+    .write_data_i(write_bits),
+    .read_i      (read_i),
+    .read_addr_i (read_set_i),
+    .read_data_o (ram_bits)
+  );
+
+  // Stage 1 writes the flags while stage 0 reads the next set, and the RAM
+  // returns the old word for that row, so the write is kept and used instead.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= 1'b0;
+    end else if (read_i) begin
+      bypass_q <= flags_write_i && (set_i == read_set_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_i && flags_write_i) bypass_bits_q <= write_bits;
+  end
+
+  assign bits = bypass_q ? bypass_bits_q : ram_bits;
+
+  // Rows that were never written read as X from the macros. An empty set
+  // starts its PLRU at zero and the bits of an empty way read as zero, so
+  // nothing downstream sees them.
+  for (genvar way = 0; way < CacheWays; way++) begin : g_flags
+    assign flags_o[way] = '{
+      valid: valid[way],
+      dirty: dirty[way],
+      referenced: valid[way] && bits.referenced[way],
+      incompressible: valid[way] && bits.incompressible[way]
+    };
+  end
+
+  assign plru_o = (valid == '0) ? '0 : bits.plru;
 
   `MTC_ASSERT(NoReadDuringWrite, !(read_i && write_q), clk_i, rst_ni)
 endmodule
