@@ -97,6 +97,18 @@ A requester listens from the cycle it issues. A wake-up that passes while the
 retry answer is still in the pipeline makes it re-issue as soon as the answer
 arrives. Every waiter also re-issues after ``RETRY_BACKSTOP`` cycles.
 
+Stage 0 reads the set from the four way RAMs (tag and entry) and from a 1R1W
+register file that holds the referenced, incompressible and PLRU bits of
+every set. Both arrive together in stage 1. Stage 1 writes those bits back
+in the cycle in which stage 0 may read the same set, and the register file
+returns the old word in that case. The store therefore keeps the written
+word and hands it to the next operation instead. The valid and dirty bits stay in
+flops (8 bits a set), because table init clears them all in one cycle and a
+flush scans them one set a cycle beside the pipeline. A set with no valid way
+reads its PLRU bits as zero, and an invalid way reads its referenced and
+incompressible bits as clear, so nothing depends on a register-file row that
+was never written.
+
 The lock table has one entry per job slot. The lookup that finds a page FAR
 (read or write) or ZERO (write) takes a free entry in the same pipeline
 operation and sends a ``job_start_t`` to the migration engine. On a miss the
