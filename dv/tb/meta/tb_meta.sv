@@ -1073,6 +1073,26 @@ module tb_meta;
     run(20);
     expect_true(frees_expected.size() == 0, "every release free seen");
 
+    // Each operation must see the flags written by the one a cycle ahead of
+    // it, which the flag RAM itself returns only a cycle later
+    note("Back-to-back writes and reads in one set");
+    for (int index = 0; index < 2; index++) begin
+      page = page_in_set(306, index);
+      gold[page] = random_near();
+      gold[page].incompressible = 1'b1;
+      store_entry(page, encode(gold[page]));
+      lookup(page, 1'b0, 45, rsp);
+    end
+    port_queue[0].push_back(make_req(MetaLookupWrite, page_in_set(306, 0), 46 | 128));
+    port_queue[0].push_back(make_req(MetaLookupRead, page_in_set(306, 0), 47));
+    port_queue[0].push_back(make_req(MetaLookupWrite, page_in_set(306, 1), 48 | 128));
+    port_queue[0].push_back(make_req(MetaLookupRead, page_in_set(306, 0), 49));
+    port_queue[0].push_back(make_req(MetaLookupRead, page_in_set(306, 1), 50));
+    start = cycle;
+    while (port_queue[0].size() != 0) tick();
+    expect_true(cycle - start == 5, $sformatf("5 hits in one set took %0d cycles", cycle - start));
+    run(4);
+
     flush_and_compare(1'b1);
   endtask
 
