@@ -163,15 +163,19 @@ Open weaknesses
        cycles the target allows (``top_perf_hit_latency``), so a stage added
        on the hit path would miss it. Neither unit has a timing figure yet.
    * - Metadata flag arrays
-     - The valid, dirty, referenced, incompressible and PLRU flags of the
-       1,024 cache sets are 19,456 flops outside the RAM wrappers, read
-       through 1,024-way multiplexers. They are 120,000 of the 198,000
-       generic cells of ``mtc_meta`` before mapping, and technology mapping
-       of the unit did not finish within an hour (``make synth
-       MTC_UNIT=mtc_meta``). Keeping valid and dirty in flops for the
-       single-cycle clear and the scan port, and reading the other flags from
-       a register-file RAM in stage 0 with a bypass of the last write, would
-       remove most of them.
+     - The referenced, incompressible and PLRU bits of the 1,024 cache sets
+       are in a 1,024 by 11 register file (eight ``fakeregfile_128x64``
+       macros), read in stage 0 with a bypass of the stage 1 write. Hit
+       latency and throughput did not change (6 cycles in
+       ``top_perf_hit_latency``, 0.928 lines per cycle in
+       ``top_perf_near_throughput``). Valid and dirty are still 8,192 flops,
+       because table init clears them in one cycle and the flush scan reads
+       them beside the pipeline, and they are read through two 1,024-way
+       multiplexers. The netlist that ``make synth MTC_UNIT=mtc_meta`` hands
+       to technology mapping has 119,770 gates, and mapping had not finished
+       after 40 minutes on a loaded machine. Moving valid and dirty to RAM
+       as well would need a walk in place of the clear and a read port for
+       the scan.
    * - Formatting
      - Not every file has been run through Verible's formatter.
 

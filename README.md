@@ -143,8 +143,9 @@ models are in `syn/macros.v`.
 
 Figures are from `make synth MTC_UNIT=...` on this design. Most of the time
 is spent in technology mapping. That of `mtc_meta` did not finish within an
-hour, because its cache flags are 19,456 flops outside the RAM wrappers (see
-the known issues). The host write buffer now sits in nine `fakeregfile_64x64`
+hour while its cache flags were 19,456 flops. Its referenced, incompressible
+and PLRU bits now sit in a register file, and valid and dirty stay in 8,192
+flops (see the known issues). The host write buffer now sits in nine `fakeregfile_64x64`
 macros behind a masked RAM wrapper, which took the host port from about
 300,000 to 222,000 generic gates before mapping. A unit's ports carry the
 same 40% budget as the block's, so a combinational path from an input to an
