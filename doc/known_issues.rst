@@ -172,8 +172,9 @@ Open weaknesses
        because table init clears them in one cycle and the flush scan reads
        them beside the pipeline, and they are read through two 1,024-way
        multiplexers. The netlist that ``make synth MTC_UNIT=mtc_meta`` hands
-       to technology mapping has 119,770 gates, and mapping had not finished
-       after 40 minutes on a loaded machine. Moving valid and dirty to RAM
+       to technology mapping has 119,770 gates, and mapping had still not
+       finished after 61 minutes (38 minutes of CPU time) on a loaded
+       machine. Moving valid and dirty to RAM
        as well would need a walk in place of the clear and a read port for
        the scan.
    * - Formatting
@@ -197,7 +198,8 @@ Not run
        setup, hold or DRC figure after layout.
    * - ``make synth`` on ``mtc_top``
      - The whole block had not finished technology mapping after more than
-       an hour, so there is no timing figure for it. Unit runs of ``mtc_meta`` (timed out
-       after an hour in mapping) and ``mtc_host`` did not finish either.
+       an hour, so there is no timing figure for it. Unit runs of ``mtc_meta``
+       (still in mapping after an hour, also with its flags in a register
+       file) and ``mtc_host`` did not finish either.
    * - Gate-level simulation (``make gates``)
      - Not run, because no netlist of the whole block exists.
