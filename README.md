@@ -148,13 +148,15 @@ models are in `syn/macros.v`.
 | `mtc_top` | not finished | | | | | |
 
 Figures are from `make synth MTC_UNIT=...`. Those of the decoder were
-measured before its latest changes and are to be taken again.
-Most of the time is spent in technology mapping. That of `mtc_meta` did not
-finish within an hour, because its cache flags are 19,456 flops outside the
-RAM wrappers (see the known issues). Moving the host write buffer from 64
-byte lanes in flops to nine `fakeregfile_64x64` macros behind a masked RAM
-wrapper took the host port from about 300,000 to 222,000 generic gates before
-mapping. That mapping was stopped, unfinished, after 20 minutes. A unit's ports carry the
+measured before its latest changes and are to be taken again. Most of the
+time is spent in technology mapping. That of `mtc_meta` did not finish within
+an hour while its cache flags were 19,456 flops. Its referenced,
+incompressible and PLRU bits now sit in a register file, and valid and dirty
+stay in 8,192 flops, but the unit's mapping still had not finished after an
+hour (see the known issues). Moving the host write buffer from 64 byte lanes
+in flops to nine `fakeregfile_64x64` macros behind a masked RAM wrapper took
+the host port from about 300,000 to 222,000 generic gates before mapping.
+That mapping was stopped, unfinished, after 20 minutes. A unit's ports carry the
 same 40% budget as the block's, so a combinational path from an input to an
 output of a unit has only 450 ps. The failing paths are listed in the known
 issues.
