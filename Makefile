@@ -25,7 +25,10 @@ VERIBLE_FLAGS := --flagfile=rtl/lint/verible.flags
 lint:
 	$(VERILATOR) --lint-only -Wall $(VLT) -f $(RTL_F) --top-module $(TOP)
 	slang -f $(RTL_F) --top $(TOP) -q -Werror --error-limit=50
-	verible-verilog-format $(VERIBLE_FLAGS) --verify $(RTL_SOURCES)
+	@for file in $(RTL_SOURCES); do \
+	  verible-verilog-format $(VERIBLE_FLAGS) --verify $$file > /dev/null || \
+	    { echo "$$file is not formatted (make format)"; exit 1; }; \
+	done
 
 format:
 	verible-verilog-format $(VERIBLE_FLAGS) --inplace $(RTL_SOURCES)

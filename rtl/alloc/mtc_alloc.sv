@@ -7,28 +7,28 @@
 module mtc_alloc
   import mtc_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  mtc_cfg_t               cfg_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input mtc_cfg_t cfg_i,
 
-  input  alloc_req_t             req_i,
-  output logic                   req_ready_o,
-  output alloc_rsp_t             rsp_o,
-  input  alloc_free_t            free_i,
-  output logic                   free_ready_o,
+    input  alloc_req_t  req_i,
+    output logic        req_ready_o,
+    output alloc_rsp_t  rsp_o,
+    input  alloc_free_t free_i,
+    output logic        free_ready_o,
 
-  output logic                   frame_avail_o,
-  output logic                   frame_freed_o,
-  output logic [FrameCountW-1:0] free_frames_o,
+    output logic                   frame_avail_o,
+    output logic                   frame_freed_o,
+    output logic [FrameCountW-1:0] free_frames_o,
 
-  // save and restore from the control unit
-  input  alloc_cmd_t             cmd_i,
-  output alloc_cmd_done_t        cmd_done_o,
+    // save and restore from the control unit
+    input  alloc_cmd_t      cmd_i,
+    output alloc_cmd_done_t cmd_done_o,
 
-  output near_req_t              near_req_o,
-  input  near_rsp_t              near_rsp_i,
+    output near_req_t near_req_o,
+    input  near_rsp_t near_rsp_i,
 
-  output err_report_t            err_o
+    output err_report_t err_o
 );
   `include "mtc_assert.svh"
 
@@ -70,40 +70,40 @@ module mtc_alloc
   } cmd_state_e;
 
   // Layout
-  logic [NumClasses-1:0][CountW-1:0]    slots;
+  logic [NumClasses-1:0][   CountW-1:0] slots;
   logic [NumClasses-1:0][LineAddrW-1:0] ring_line;
   logic [NumClasses-1:0][LineAddrW-1:0] bitmap_line;
   logic                                 layout_ready;
   logic                                 enable_q;
 
   mtc_alloc_layout #(
-    .LineAddrW(LineAddrW),
-    .SaveLines(SaveLines)
+      .LineAddrW(LineAddrW),
+      .SaveLines(SaveLines)
   ) u_layout (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cfg_i        (cfg_i),
-    .restart_i    (cmd_i.valid || (cfg_i.enable && !enable_q)),
-    .slots_o      (slots),
-    .ring_line_o  (ring_line),
-    .bitmap_line_o(bitmap_line),
-    .ready_o      (layout_ready)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .restart_i    (cmd_i.valid || (cfg_i.enable && !enable_q)),
+      .slots_o      (slots),
+      .ring_line_o  (ring_line),
+      .bitmap_line_o(bitmap_line),
+      .ready_o      (layout_ready)
   );
 
   // Per-class state
-  logic [NumClasses-1:0][CountW-1:0]         head_q;
-  logic [NumClasses-1:0][CountW-1:0]         tail_q;
-  logic [NumClasses-1:0][CountW-1:0]         ring_count_q;
-  logic [NumClasses-1:0][CountW-1:0]         bump_q;
-  logic [NumClasses-1:0][TransitW-1:0]       transit_q;
-  logic [NumClasses-1:0][PrefetchPtrW-1:0]   prefetch_read_q;
-  logic [NumClasses-1:0][PrefetchPtrW-1:0]   prefetch_write_q;
-  logic [NumClasses-1:0][PrefetchCountW-1:0] prefetch_count_q;
-  logic [NumClasses-1:0][InboundW-1:0]       refill_inbound_q;
-  logic [NumClasses-1:0][InboundW-1:0]       free_inbound_q;
+  logic       [NumClasses-1:0][        CountW-1:0] head_q;
+  logic       [NumClasses-1:0][        CountW-1:0] tail_q;
+  logic       [NumClasses-1:0][        CountW-1:0] ring_count_q;
+  logic       [NumClasses-1:0][        CountW-1:0] bump_q;
+  logic       [NumClasses-1:0][      TransitW-1:0] transit_q;
+  logic       [NumClasses-1:0][  PrefetchPtrW-1:0] prefetch_read_q;
+  logic       [NumClasses-1:0][  PrefetchPtrW-1:0] prefetch_write_q;
+  logic       [NumClasses-1:0][PrefetchCountW-1:0] prefetch_count_q;
+  logic       [NumClasses-1:0][      InboundW-1:0] refill_inbound_q;
+  logic       [NumClasses-1:0][      InboundW-1:0] free_inbound_q;
 
-  cmd_state_e cmd_state_q;
-  logic       cmd_active;
+  cmd_state_e                                      cmd_state_q;
+  logic                                            cmd_active;
 
   assign cmd_active = cmd_state_q != CmdIdle;
 
@@ -113,18 +113,18 @@ module mtc_alloc
   logic [NumClasses-1:0][PrefetchDepth-1:0]              prefetch_valid_q;
   logic [NumClasses-1:0]                                 prefetch_push;
   logic [NumClasses-1:0]                                 prefetch_pop;
-  logic [ClassW-1:0]                                     pop_class;
-  logic [SectorW-1:0]                                    pop_slot;
+  logic [    ClassW-1:0]                                 pop_class;
+  logic [   SectorW-1:0]                                 pop_slot;
 
   assign pop_slot = prefetch_slot_q[pop_class][prefetch_read_q[pop_class]];
 
   // Prefetch level: entries held, plus entries on their way in from a refill
   // or a free
-  logic                                 refill_active;
-  logic [ClassW-1:0]                    refill_class;
-  logic [EntryCountW-1:0]               refill_reserved;
-  logic [EntryCountW-1:0]               refill_held;
-  logic [NumClasses-1:0][LevelW-1:0]    prefetch_level;
+  logic                               refill_active;
+  logic [     ClassW-1:0]             refill_class;
+  logic [EntryCountW-1:0]             refill_reserved;
+  logic [EntryCountW-1:0]             refill_held;
+  logic [ NumClasses-1:0][LevelW-1:0] prefetch_level;
 
   always_comb begin
     for (int unsigned size_class = 0; size_class < NumClasses; size_class++) begin
@@ -142,22 +142,22 @@ module mtc_alloc
   // so req_ready_o sees only a class select of flops.
   logic [NumClasses-1:0] stock_q;
   logic [NumClasses-1:0] waiting_q;
-  logic [ClassW-1:0]     req_class;
+  logic [    ClassW-1:0] req_class;
   logic                  req_has_prefetch;
   logic                  req_pending;
   logic                  req_take;
 
-  assign req_class        = req_i.size_class;
+  assign req_class = req_i.size_class;
   assign req_has_prefetch = stock_q[req_class];
-  assign req_pending      = waiting_q[req_class] || (refill_active && refill_class == req_class);
+  assign req_pending = waiting_q[req_class] || (refill_active && refill_class == req_class);
   assign req_take         = req_i.valid && layout_ready && !cmd_active
                           && (req_has_prefetch || !req_pending);
-  assign req_ready_o      = req_take;
+  assign req_ready_o = req_take;
 
   // Answer
   logic               answer_valid_q;
   logic               answer_ok_q;
-  logic [ClassW-1:0]  answer_class_q;
+  logic [ ClassW-1:0] answer_class_q;
   logic [SectorW-1:0] answer_index_q;
   logic [SectorW-1:0] answer_base_q;
   logic [SectorW-1:0] answer_sector;
@@ -192,39 +192,39 @@ module mtc_alloc
   logic [SectorW-1:0] final_sum;
   logic [SectorW-1:0] final_carry;
 
-  assign term_one  = (answer_class_q[0] || answer_class_q == '0) ? answer_index_q : '0;
-  assign term_two  = answer_class_q[1] ? (answer_index_q << 1) : '0;
+  assign term_one = (answer_class_q[0] || answer_class_q == '0) ? answer_index_q : '0;
+  assign term_two = answer_class_q[1] ? (answer_index_q << 1) : '0;
   assign term_four = answer_class_q[2] ? (answer_index_q << 2) : '0;
   assign term_base = answer_base_q;
 
-  assign save_sum    = term_one ^ term_two ^ term_four;
+  assign save_sum = term_one ^ term_two ^ term_four;
   assign save_carry  = ((term_one & term_two) | (term_one & term_four) | (term_two & term_four)) << 1;
-  assign final_sum   = save_sum ^ save_carry ^ term_base;
+  assign final_sum = save_sum ^ save_carry ^ term_base;
   assign final_carry = ((save_sum & save_carry) | (save_sum & term_base) | (save_carry & term_base)) << 1;
   assign answer_sector = final_sum + final_carry;
 
   // Free-side division
   logic               free_valid;
   logic               free_take;
-  logic [ClassW-1:0]  free_class;
+  logic [ ClassW-1:0] free_class;
   logic [SectorW-1:0] free_index;
   logic [SectorW-1:0] free_location;
   logic               free_misaligned;
   logic               free_keep;
 
   mtc_alloc_divide u_divide (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .cfg_i       (cfg_i),
-    .accept_i    (layout_ready),
-    .free_i      (free_i),
-    .free_ready_o(free_ready_o),
-    .valid_o     (free_valid),
-    .ready_i     (free_take),
-    .class_o     (free_class),
-    .index_o     (free_index),
-    .location_o  (free_location),
-    .misaligned_o(free_misaligned)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .accept_i    (layout_ready),
+      .free_i      (free_i),
+      .free_ready_o(free_ready_o),
+      .valid_o     (free_valid),
+      .ready_i     (free_take),
+      .class_o     (free_class),
+      .index_o     (free_index),
+      .location_o  (free_location),
+      .misaligned_o(free_misaligned)
   );
 
   // A free reserves its place in the prefetch when it enters the checks, and
@@ -234,20 +234,20 @@ module mtc_alloc
   // Refill entries from the ring or the bump pointer
   logic                   refill_take;
   logic [EntryCountW-1:0] refill_take_count;
-  logic [CountW-1:0]      refill_head_next;
+  logic [     CountW-1:0] refill_head_next;
   logic                   refill_ar_valid;
-  logic [LineAddrW-1:0]   refill_ar_line;
+  logic [  LineAddrW-1:0] refill_ar_line;
   logic                   refill_ar_take;
   logic                   refill_r_valid;
   logic                   refill_allow;
-  logic [NumClasses-1:0]  refill_busy;
+  logic [ NumClasses-1:0] refill_busy;
   logic                   entry_valid;
   logic                   entry_take;
-  logic [ClassW-1:0]      entry_class;
-  logic [SectorW-1:0]     entry_index;
+  logic [     ClassW-1:0] entry_class;
+  logic [    SectorW-1:0] entry_index;
   logic                   entry_high;
   logic                   entry_bump;
-  logic [2:0]             read_error_count;
+  logic [            2:0] read_error_count;
   logic                   r_error;
   logic                   b_error;
 
@@ -259,67 +259,66 @@ module mtc_alloc
   // Entries of one line would only wait for each other in the bitmap buffer,
   // so a class keeps at most two checks in flight
   for (genvar size_class = 0; size_class < NumClasses; size_class++) begin : g_busy
-    assign refill_busy[size_class] = refill_inbound_q[size_class]
-                                     >= InboundW'(RefillOpsPerClass);
+    assign refill_busy[size_class] = refill_inbound_q[size_class] >= InboundW'(RefillOpsPerClass);
   end
 
   mtc_alloc_refill #(
-    .LineAddrW      (LineAddrW),
-    .CountW         (CountW),
-    .LevelW         (LevelW),
-    .PrefetchDepth  (PrefetchDepth),
-    .RingLineEntries(RingLineEntries)
+      .LineAddrW      (LineAddrW),
+      .CountW         (CountW),
+      .LevelW         (LevelW),
+      .PrefetchDepth  (PrefetchDepth),
+      .RingLineEntries(RingLineEntries)
   ) u_refill (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .allow_i      (refill_allow),
-    .slots_i      (slots),
-    .ring_line_i  (ring_line),
-    .head_i       (head_q),
-    .ring_count_i (ring_count_q),
-    .bump_i       (bump_q),
-    .level_i      (prefetch_level),
-    .busy_i       (refill_busy),
-    .take_o       (refill_take),
-    .take_count_o (refill_take_count),
-    .head_next_o  (refill_head_next),
-    .ar_valid_o   (refill_ar_valid),
-    .ar_line_o    (refill_ar_line),
-    .ar_take_i    (refill_ar_take),
-    .r_valid_i    (refill_r_valid),
-    .r_data_i     (near_rsp_i.r.data),
-    .r_error_i    (r_error),
-    .entry_valid_o(entry_valid),
-    .entry_ready_i(entry_take),
-    .entry_class_o(entry_class),
-    .entry_index_o(entry_index),
-    .entry_high_o (entry_high),
-    .entry_bump_o (entry_bump),
-    .active_o     (refill_active),
-    .class_o      (refill_class),
-    .reserved_o   (refill_reserved),
-    .held_o       (refill_held)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .allow_i      (refill_allow),
+      .slots_i      (slots),
+      .ring_line_i  (ring_line),
+      .head_i       (head_q),
+      .ring_count_i (ring_count_q),
+      .bump_i       (bump_q),
+      .level_i      (prefetch_level),
+      .busy_i       (refill_busy),
+      .take_o       (refill_take),
+      .take_count_o (refill_take_count),
+      .head_next_o  (refill_head_next),
+      .ar_valid_o   (refill_ar_valid),
+      .ar_line_o    (refill_ar_line),
+      .ar_take_i    (refill_ar_take),
+      .r_valid_i    (refill_r_valid),
+      .r_data_i     (near_rsp_i.r.data),
+      .r_error_i    (r_error),
+      .entry_valid_o(entry_valid),
+      .entry_ready_i(entry_take),
+      .entry_class_o(entry_class),
+      .entry_index_o(entry_index),
+      .entry_high_o (entry_high),
+      .entry_bump_o (entry_bump),
+      .active_o     (refill_active),
+      .class_o      (refill_class),
+      .reserved_o   (refill_reserved),
+      .held_o       (refill_held)
   );
 
   // Check stage. Frees and refill entries take turns, and a save drains the
   // prefetch through the same stage.
-  logic               stage_valid_q;
-  op_kind_e           stage_kind_q;
-  logic [ClassW-1:0]  stage_class_q;
-  logic [SectorW-1:0] stage_index_q;
-  logic               stage_high_q;
-  logic               stage_misaligned_q;
-  logic               stage_keep_q;
-  logic               stage_ready;
-  logic               stage_push;
-  logic               stage_hold;
-  logic               prefer_free_q;
-  logic               drain_take;
-  logic [ClassW-1:0]  drain_class;
-  logic               entry_allowed;
-  logic               bitmap_op_ready;
-  logic               bitmap_probe_hit;
-  logic [OpW:0]       bitmap_count;
+  logic                   stage_valid_q;
+  op_kind_e               stage_kind_q;
+  logic     [ ClassW-1:0] stage_class_q;
+  logic     [SectorW-1:0] stage_index_q;
+  logic                   stage_high_q;
+  logic                   stage_misaligned_q;
+  logic                   stage_keep_q;
+  logic                   stage_ready;
+  logic                   stage_push;
+  logic                   stage_hold;
+  logic                   prefer_free_q;
+  logic                   drain_take;
+  logic     [ ClassW-1:0] drain_class;
+  logic                   entry_allowed;
+  logic                   bitmap_op_ready;
+  logic                   bitmap_probe_hit;
+  logic     [      OpW:0] bitmap_count;
 
   always_comb begin
     drain_class = '0;
@@ -408,9 +407,9 @@ module mtc_alloc
   end
 
   // Range checks
-  logic                 stage_out_of_range;
-  logic [LineAddrW-1:0] stage_line;
-  err_code_e            stage_error;
+  logic                      stage_out_of_range;
+  logic      [LineAddrW-1:0] stage_line;
+  err_code_e                 stage_error;
 
   always_comb begin
     case (stage_kind_q)
@@ -438,7 +437,7 @@ module mtc_alloc
     end
   end
 
-  assign stage_line = bitmap_line[stage_class_q] + LineAddrW'(stage_index_q[SectorW-1:9]);
+  assign stage_line  = bitmap_line[stage_class_q] + LineAddrW'(stage_index_q[SectorW-1:9]);
 
   // A free waits while an older check of the same slot is in the buffer, so
   // the prefetch compare never misses a slot that is about to land there
@@ -447,88 +446,88 @@ module mtc_alloc
   assign stage_ready = !stage_valid_q || stage_push;
 
   // Bitmap checks
-  logic                 retire_valid;
-  logic                 retire_ready;
-  logic                 retire_alloc;
-  logic                 retire_keep;
-  logic                 retire_drain;
-  err_code_e            retire_error;
-  logic [ClassW-1:0]    retire_class;
-  logic [SectorW-1:0]   retire_index;
-  logic                 bitmap_ar_valid;
-  logic [LineAddrW-1:0] bitmap_ar_line;
-  logic [OpW-1:0]       bitmap_ar_op;
-  logic                 bitmap_ar_take;
-  logic                 bitmap_r_valid;
-  logic                 bitmap_aw_valid;
-  logic [LineAddrW-1:0] bitmap_aw_line;
-  logic [OpW-1:0]       bitmap_aw_op;
-  logic [5:0]           bitmap_aw_byte_index;
-  logic [7:0]           bitmap_aw_byte;
-  logic                 bitmap_aw_take;
-  logic                 bitmap_b_valid;
-  logic                 bitmap_empty;
-  logic                 bitmap_late_error;
-  logic [SyndromeW-1:0] bitmap_late_syndrome;
+  logic                      retire_valid;
+  logic                      retire_ready;
+  logic                      retire_alloc;
+  logic                      retire_keep;
+  logic                      retire_drain;
+  err_code_e                 retire_error;
+  logic      [   ClassW-1:0] retire_class;
+  logic      [  SectorW-1:0] retire_index;
+  logic                      bitmap_ar_valid;
+  logic      [LineAddrW-1:0] bitmap_ar_line;
+  logic      [      OpW-1:0] bitmap_ar_op;
+  logic                      bitmap_ar_take;
+  logic                      bitmap_r_valid;
+  logic                      bitmap_aw_valid;
+  logic      [LineAddrW-1:0] bitmap_aw_line;
+  logic      [      OpW-1:0] bitmap_aw_op;
+  logic      [          5:0] bitmap_aw_byte_index;
+  logic      [          7:0] bitmap_aw_byte;
+  logic                      bitmap_aw_take;
+  logic                      bitmap_b_valid;
+  logic                      bitmap_empty;
+  logic                      bitmap_late_error;
+  logic      [SyndromeW-1:0] bitmap_late_syndrome;
 
   mtc_alloc_bitmap #(
-    .Ops      (Ops),
-    .LineAddrW(LineAddrW)
+      .Ops      (Ops),
+      .LineAddrW(LineAddrW)
   ) u_bitmap (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .op_valid_i     (stage_valid_q && !stage_hold),
-    .op_ready_o     (bitmap_op_ready),
-    .op_alloc_i     (stage_kind_q == OpRefill),
-    .op_keep_i      (stage_kind_q == OpFree && stage_keep_q),
-    .op_drain_i     (stage_kind_q == OpDrain),
-    .op_error_i     (stage_error),
-    .op_class_i     (stage_class_q),
-    .op_index_i     (stage_index_q),
-    .op_line_i      (stage_line),
-    .probe_class_i  (stage_class_q),
-    .probe_index_i  (stage_index_q),
-    .probe_hit_o    (bitmap_probe_hit),
-    .retire_valid_o (retire_valid),
-    .retire_ready_i (retire_ready),
-    .retire_alloc_o (retire_alloc),
-    .retire_keep_o  (retire_keep),
-    .retire_drain_o (retire_drain),
-    .retire_error_o (retire_error),
-    .retire_class_o (retire_class),
-    .retire_index_o (retire_index),
-    .ar_valid_o     (bitmap_ar_valid),
-    .ar_line_o      (bitmap_ar_line),
-    .ar_op_o        (bitmap_ar_op),
-    .ar_take_i      (bitmap_ar_take),
-    .r_valid_i      (bitmap_r_valid),
-    .r_op_i         (near_rsp_i.r.id[OpW-1:0]),
-    .r_data_i       (near_rsp_i.r.data),
-    .r_error_i      (r_error),
-    .aw_valid_o     (bitmap_aw_valid),
-    .aw_line_o      (bitmap_aw_line),
-    .aw_op_o        (bitmap_aw_op),
-    .aw_byte_index_o(bitmap_aw_byte_index),
-    .aw_byte_o      (bitmap_aw_byte),
-    .aw_take_i      (bitmap_aw_take),
-    .b_valid_i      (bitmap_b_valid),
-    .b_op_i         (near_rsp_i.b.id[OpW-1:0]),
-    .b_error_i      (b_error),
-    .late_error_o   (bitmap_late_error),
-    .late_syndrome_o(bitmap_late_syndrome),
-    .count_o        (bitmap_count),
-    .empty_o        (bitmap_empty)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .op_valid_i     (stage_valid_q && !stage_hold),
+      .op_ready_o     (bitmap_op_ready),
+      .op_alloc_i     (stage_kind_q == OpRefill),
+      .op_keep_i      (stage_kind_q == OpFree && stage_keep_q),
+      .op_drain_i     (stage_kind_q == OpDrain),
+      .op_error_i     (stage_error),
+      .op_class_i     (stage_class_q),
+      .op_index_i     (stage_index_q),
+      .op_line_i      (stage_line),
+      .probe_class_i  (stage_class_q),
+      .probe_index_i  (stage_index_q),
+      .probe_hit_o    (bitmap_probe_hit),
+      .retire_valid_o (retire_valid),
+      .retire_ready_i (retire_ready),
+      .retire_alloc_o (retire_alloc),
+      .retire_keep_o  (retire_keep),
+      .retire_drain_o (retire_drain),
+      .retire_error_o (retire_error),
+      .retire_class_o (retire_class),
+      .retire_index_o (retire_index),
+      .ar_valid_o     (bitmap_ar_valid),
+      .ar_line_o      (bitmap_ar_line),
+      .ar_op_o        (bitmap_ar_op),
+      .ar_take_i      (bitmap_ar_take),
+      .r_valid_i      (bitmap_r_valid),
+      .r_op_i         (near_rsp_i.r.id[OpW-1:0]),
+      .r_data_i       (near_rsp_i.r.data),
+      .r_error_i      (r_error),
+      .aw_valid_o     (bitmap_aw_valid),
+      .aw_line_o      (bitmap_aw_line),
+      .aw_op_o        (bitmap_aw_op),
+      .aw_byte_index_o(bitmap_aw_byte_index),
+      .aw_byte_o      (bitmap_aw_byte),
+      .aw_take_i      (bitmap_aw_take),
+      .b_valid_i      (bitmap_b_valid),
+      .b_op_i         (near_rsp_i.b.id[OpW-1:0]),
+      .b_error_i      (b_error),
+      .late_error_o   (bitmap_late_error),
+      .late_syndrome_o(bitmap_late_syndrome),
+      .count_o        (bitmap_count),
+      .empty_o        (bitmap_empty)
   );
 
   // Retire: checked refill entries and kept frees go into the prefetch, and
   // the other frees and drained slots to the ring tail
-  logic                   retire_take;
-  logic                   retire_ok;
-  logic                   retire_to_prefetch;
-  logic                   retire_to_spill;
-  logic                   freed_ok;
-  logic                   spill_full;
-  logic                   spill_empty;
+  logic retire_take;
+  logic retire_ok;
+  logic retire_to_prefetch;
+  logic retire_to_spill;
+  logic freed_ok;
+  logic spill_full;
+  logic spill_empty;
 
   assign retire_ok          = retire_error == ErrNone;
   assign retire_ready       = !(retire_ok && !retire_alloc && !retire_keep && spill_full);
@@ -544,23 +543,23 @@ module mtc_alloc
 
   // Spill queue of slots bound for a ring tail
   logic               spill_pop;
-  logic [ClassW-1:0]  spill_class;
+  logic [ ClassW-1:0] spill_class;
   logic [SectorW-1:0] spill_index;
 
   mtc_fifo #(
-    .Width(ClassW + SectorW),
-    .Depth(SpillDepth)
+      .Width(ClassW + SectorW),
+      .Depth(SpillDepth)
   ) u_spill (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (retire_to_spill),
-    .data_i ({retire_class, retire_index}),
-    .full_o (spill_full),
-    .pop_i  (spill_pop),
-    .data_o ({spill_class, spill_index}),
-    .empty_o(spill_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (retire_to_spill),
+      .data_i ({retire_class, retire_index}),
+      .full_o (spill_full),
+      .pop_i  (spill_pop),
+      .data_o ({spill_class, spill_index}),
+      .empty_o(spill_empty),
+      .count_o()
   );
 
   // Ring writes in flight. They share one ID, so their B responses come back
@@ -568,26 +567,26 @@ module mtc_alloc
   logic                       ring_write_full;
   logic                       ring_write_empty;
   logic                       ring_b_valid;
-  logic [ClassW-1:0]          ring_write_class;
+  logic [         ClassW-1:0] ring_write_class;
   logic [RingWriteCountW-1:0] ring_write_count;
-  logic [4:0]                 write_error_count;
+  logic [                4:0] write_error_count;
   logic                       ring_aw_valid;
-  logic [LineAddrW-1:0]       ring_aw_line;
+  logic [      LineAddrW-1:0] ring_aw_line;
 
   mtc_fifo #(
-    .Width(ClassW),
-    .Depth(RingWrites)
+      .Width(ClassW),
+      .Depth(RingWrites)
   ) u_ring_writes (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (spill_pop),
-    .data_i (spill_class),
-    .full_o (ring_write_full),
-    .pop_i  (ring_b_valid),
-    .data_o (ring_write_class),
-    .empty_o(ring_write_empty),
-    .count_o(ring_write_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (spill_pop),
+      .data_i (spill_class),
+      .full_o (ring_write_full),
+      .pop_i  (ring_b_valid),
+      .data_o (ring_write_class),
+      .empty_o(ring_write_empty),
+      .count_o(ring_write_count)
   );
 
   // Every ring, save or bitmap write in flight keeps a slot free in the error
@@ -595,7 +594,7 @@ module mtc_alloc
   assign ring_aw_valid = !spill_empty && !ring_write_full
                        && 32'(write_error_count) + 32'(ring_write_count) + SaveLines + Ops
                           < WriteErrors;
-  assign ring_aw_line  = ring_line[spill_class] + LineAddrW'(tail_q[spill_class][CountW-1:4]);
+  assign ring_aw_line = ring_line[spill_class] + LineAddrW'(tail_q[spill_class][CountW-1:4]);
 
   // Near port. Both save lines share one ID, so their responses come back in
   // line order and the response count names the line.
@@ -607,83 +606,83 @@ module mtc_alloc
   logic       save_b_valid;
 
   mtc_alloc_port #(
-    .LineAddrW(LineAddrW),
-    .CountW   (CountW),
-    .OpW      (OpW)
+      .LineAddrW(LineAddrW),
+      .CountW   (CountW),
+      .OpW      (OpW)
   ) u_port (
-    .clk_i                 (clk_i),
-    .rst_ni                (rst_ni),
-    .save_line_i           (cfg_i.ring_base[NearAddrW-1:6]),
-    .bitmap_ar_valid_i     (bitmap_ar_valid),
-    .bitmap_ar_line_i      (bitmap_ar_line),
-    .bitmap_ar_op_i        (bitmap_ar_op),
-    .bitmap_ar_take_o      (bitmap_ar_take),
-    .refill_ar_valid_i     (refill_ar_valid),
-    .refill_ar_line_i      (refill_ar_line),
-    .refill_ar_take_o      (refill_ar_take),
-    .restore_ar_valid_i    (cmd_state_q == CmdRestoreRead && cmd_lines_q != 2'(SaveLines)),
-    .restore_ar_index_i    (cmd_lines_q[0]),
-    .restore_ar_take_o     (restore_ar_take),
-    .bitmap_aw_valid_i     (bitmap_aw_valid),
-    .bitmap_aw_line_i      (bitmap_aw_line),
-    .bitmap_aw_op_i        (bitmap_aw_op),
-    .bitmap_aw_byte_index_i(bitmap_aw_byte_index),
-    .bitmap_aw_byte_i      (bitmap_aw_byte),
-    .bitmap_aw_take_o      (bitmap_aw_take),
-    .ring_aw_valid_i       (ring_aw_valid),
-    .ring_aw_line_i        (ring_aw_line),
-    .ring_aw_word_i        (tail_q[spill_class][3:0]),
-    .ring_aw_index_i       (spill_index),
-    .ring_aw_take_o        (spill_pop),
-    .save_aw_valid_i       (cmd_state_q == CmdSaveWrite && cmd_lines_q != 2'(SaveLines)),
-    .save_aw_index_i       (cmd_lines_q[0]),
-    .save_aw_take_o        (save_aw_take),
-    .head_i                (head_q),
-    .tail_i                (tail_q),
-    .count_i               (ring_count_q),
-    .bump_i                (bump_q),
-    .bitmap_r_valid_o      (bitmap_r_valid),
-    .refill_r_valid_o      (refill_r_valid),
-    .restore_r_valid_o     (restore_r_valid),
-    .bitmap_b_valid_o      (bitmap_b_valid),
-    .ring_b_valid_o        (ring_b_valid),
-    .save_b_valid_o        (save_b_valid),
-    .r_error_o             (r_error),
-    .b_error_o             (b_error),
-    .near_req_o            (near_req_o),
-    .near_rsp_i            (near_rsp_i)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .save_line_i           (cfg_i.ring_base[NearAddrW-1:6]),
+      .bitmap_ar_valid_i     (bitmap_ar_valid),
+      .bitmap_ar_line_i      (bitmap_ar_line),
+      .bitmap_ar_op_i        (bitmap_ar_op),
+      .bitmap_ar_take_o      (bitmap_ar_take),
+      .refill_ar_valid_i     (refill_ar_valid),
+      .refill_ar_line_i      (refill_ar_line),
+      .refill_ar_take_o      (refill_ar_take),
+      .restore_ar_valid_i    (cmd_state_q == CmdRestoreRead && cmd_lines_q != 2'(SaveLines)),
+      .restore_ar_index_i    (cmd_lines_q[0]),
+      .restore_ar_take_o     (restore_ar_take),
+      .bitmap_aw_valid_i     (bitmap_aw_valid),
+      .bitmap_aw_line_i      (bitmap_aw_line),
+      .bitmap_aw_op_i        (bitmap_aw_op),
+      .bitmap_aw_byte_index_i(bitmap_aw_byte_index),
+      .bitmap_aw_byte_i      (bitmap_aw_byte),
+      .bitmap_aw_take_o      (bitmap_aw_take),
+      .ring_aw_valid_i       (ring_aw_valid),
+      .ring_aw_line_i        (ring_aw_line),
+      .ring_aw_word_i        (tail_q[spill_class][3:0]),
+      .ring_aw_index_i       (spill_index),
+      .ring_aw_take_o        (spill_pop),
+      .save_aw_valid_i       (cmd_state_q == CmdSaveWrite && cmd_lines_q != 2'(SaveLines)),
+      .save_aw_index_i       (cmd_lines_q[0]),
+      .save_aw_take_o        (save_aw_take),
+      .head_i                (head_q),
+      .tail_i                (tail_q),
+      .count_i               (ring_count_q),
+      .bump_i                (bump_q),
+      .bitmap_r_valid_o      (bitmap_r_valid),
+      .refill_r_valid_o      (refill_r_valid),
+      .restore_r_valid_o     (restore_r_valid),
+      .bitmap_b_valid_o      (bitmap_b_valid),
+      .ring_b_valid_o        (ring_b_valid),
+      .save_b_valid_o        (save_b_valid),
+      .r_error_o             (r_error),
+      .b_error_o             (b_error),
+      .near_req_o            (near_req_o),
+      .near_rsp_i            (near_rsp_i)
   );
 
   // Error reports
   logic errors_idle;
 
   mtc_alloc_errors #(
-    .ReadErrors (ReadErrors),
-    .WriteErrors(WriteErrors)
+      .ReadErrors (ReadErrors),
+      .WriteErrors(WriteErrors)
   ) u_errors (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .slot_valid_i    (retire_take && retire_error != ErrNone),
-    .slot_code_i     (retire_error),
-    .slot_syndrome_i ({retire_class, retire_index}),
-    .read_valid_i    ((refill_r_valid || restore_r_valid) && r_error),
-    .read_syndrome_i (refill_r_valid ? {refill_class, SectorW'(refill_ar_line)}
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .slot_valid_i(retire_take && retire_error != ErrNone),
+      .slot_code_i(retire_error),
+      .slot_syndrome_i({retire_class, retire_index}),
+      .read_valid_i((refill_r_valid || restore_r_valid) && r_error),
+      .read_syndrome_i (refill_r_valid ? {refill_class, SectorW'(refill_ar_line)}
                                      : {ClassW'(0), SectorW'(cmd_responses_q)}),
-    .write_valid_i   (((ring_b_valid || save_b_valid) && b_error) || bitmap_late_error),
-    .write_syndrome_i(bitmap_late_error ? bitmap_late_syndrome
+      .write_valid_i(((ring_b_valid || save_b_valid) && b_error) || bitmap_late_error),
+      .write_syndrome_i(bitmap_late_error ? bitmap_late_syndrome
                       : ring_b_valid ? {ring_write_class, SectorW'(0)}
                       : {ClassW'(0), SectorW'(cmd_responses_q)}),
-    .read_count_o    (read_error_count),
-    .write_count_o   (write_error_count),
-    .idle_o          (errors_idle),
-    .err_o           (err_o)
+      .read_count_o(read_error_count),
+      .write_count_o(write_error_count),
+      .idle_o(errors_idle),
+      .err_o(err_o)
   );
 
 
   // Save and restore
-  logic       cmd_restore_q;
-  logic       cmd_error_q;
-  logic       quiet;
+  logic cmd_restore_q;
+  logic cmd_error_q;
+  logic quiet;
 
   assign quiet = !stage_valid_q && bitmap_empty && !refill_active && layout_ready && spill_empty
                && ring_write_empty && errors_idle;
@@ -741,15 +740,15 @@ module mtc_alloc
   // Per-class state updates
   logic                                      restore_load;
   logic                                      restore_clear;
-  logic [NumClasses-1:0][CountW-1:0]         ring_count_next;
-  logic [NumClasses-1:0][CountW-1:0]         tail_next;
-  logic [NumClasses-1:0][TransitW-1:0]       transit_next;
-  logic [NumClasses-1:0][InboundW-1:0]       refill_inbound_next;
-  logic [NumClasses-1:0][InboundW-1:0]       free_inbound_next;
+  logic [NumClasses-1:0][        CountW-1:0] ring_count_next;
+  logic [NumClasses-1:0][        CountW-1:0] tail_next;
+  logic [NumClasses-1:0][      TransitW-1:0] transit_next;
+  logic [NumClasses-1:0][      InboundW-1:0] refill_inbound_next;
+  logic [NumClasses-1:0][      InboundW-1:0] free_inbound_next;
   logic [NumClasses-1:0][PrefetchCountW-1:0] prefetch_count_next;
   logic [NumClasses-1:0]                     bump_step;
   logic [NumClasses-1:0]                     bump_room_next;
-  logic [NumClasses-1:0][CountW-1:0]         slots_last_q;
+  logic [NumClasses-1:0][        CountW-1:0] slots_last_q;
 
   assign restore_load  = restore_r_valid && !r_error;
   assign restore_clear = cmd_state_q == CmdQuiesce && cmd_restore_q && quiet;
@@ -785,7 +784,7 @@ module mtc_alloc
 
       // The bump pointer moves by one at most, so room after the step is
       // room now unless the pointer sits on the last slot
-      bump_step[size_class]      = entry_take && entry_bump && entry_class == ClassW'(size_class);
+      bump_step[size_class] = entry_take && entry_bump && entry_class == ClassW'(size_class);
       bump_room_next[size_class] = bump_q[size_class] < slots[size_class]
                                  && !(bump_step[size_class] && bump_q[size_class] == slots_last_q[size_class]);
     end
@@ -802,7 +801,7 @@ module mtc_alloc
     end else begin
       for (int unsigned size_class = 0; size_class < NumClasses; size_class++) begin
         slots_last_q[size_class] <= slots[size_class] - 1'b1;
-        stock_q[size_class]      <= prefetch_count_next[size_class] != '0;
+        stock_q[size_class] <= prefetch_count_next[size_class] != '0;
         waiting_q[size_class]    <= ring_count_next[size_class] != '0
                                  || transit_next[size_class] != '0
                                  || bump_room_next[size_class]
@@ -906,18 +905,18 @@ module mtc_alloc
   // step ahead of the last adder.
   localparam int unsigned NarrowW = 8;
 
-  logic [NarrowW-1:0]     frames_refilling;
-  logic [NarrowW-1:0]     narrow_sum;
+  logic [    NarrowW-1:0] frames_refilling;
+  logic [    NarrowW-1:0] narrow_sum;
   logic [FrameCountW-1:0] frames_narrow;
   logic [FrameCountW-1:0] frames_sum;
   logic [FrameCountW-1:0] frames_carry;
 
-  assign frames_unused    = (bump_q[0] < slots[0]) ? FrameCountW'(slots[0] - bump_q[0]) : '0;
+  assign frames_unused = (bump_q[0] < slots[0]) ? FrameCountW'(slots[0] - bump_q[0]) : '0;
   assign frames_refilling = NarrowW'(refill_inbound_q[0])
                           + ((refill_active && refill_class == '0) ? NarrowW'(refill_held) : '0);
-  assign narrow_sum       = NarrowW'(prefetch_count_q[0]) + frames_refilling + NarrowW'(transit_q[0]);
-  assign frames_narrow    = FrameCountW'(narrow_sum);
-  assign frames_sum       = frames_narrow ^ FrameCountW'(ring_count_q[0]) ^ frames_unused;
+  assign narrow_sum = NarrowW'(prefetch_count_q[0]) + frames_refilling + NarrowW'(transit_q[0]);
+  assign frames_narrow = FrameCountW'(narrow_sum);
+  assign frames_sum = frames_narrow ^ FrameCountW'(ring_count_q[0]) ^ frames_unused;
   assign frames_carry     = ((frames_narrow & FrameCountW'(ring_count_q[0]))
                              | (frames_narrow & frames_unused)
                              | (FrameCountW'(ring_count_q[0]) & frames_unused)) << 1;
@@ -938,25 +937,30 @@ module mtc_alloc
   for (genvar size_class = 0; size_class < NumClasses; size_class++) begin : g_checks
     `MTC_ASSERT(PrefetchInRange, prefetch_count_q[size_class] <= PrefetchCountW'(PrefetchDepth),
                 clk_i, rst_ni)
-    `MTC_ASSERT(PrefetchNoUnderflow, !(prefetch_pop[size_class] && prefetch_count_q[size_class] == '0),
+    `MTC_ASSERT(PrefetchNoUnderflow,
+                !(prefetch_pop[size_class] && prefetch_count_q[size_class] == '0), clk_i, rst_ni)
+    `MTC_ASSERT(PrefetchNoOverflow,
+                !(prefetch_push[size_class] && !prefetch_pop[size_class]
+                && prefetch_count_q[size_class] == PrefetchCountW'(PrefetchDepth)),
                 clk_i, rst_ni)
-    `MTC_ASSERT(PrefetchNoOverflow, !(prefetch_push[size_class] && !prefetch_pop[size_class]
-                && prefetch_count_q[size_class] == PrefetchCountW'(PrefetchDepth)), clk_i, rst_ni)
-    `MTC_ASSERT(PrefetchLevelInRange, prefetch_level[size_class] <= LevelW'(PrefetchDepth),
-                clk_i, rst_ni)
-    `MTC_ASSERT(PrefetchValidCount, $countones(prefetch_valid_q[size_class])
-                == 32'(prefetch_count_q[size_class]), clk_i, rst_ni)
-    `MTC_ASSERT(RefillInboundNoUnderflow, !(retire_take && retire_alloc
+    `MTC_ASSERT(PrefetchLevelInRange, prefetch_level[size_class] <= LevelW'(PrefetchDepth), clk_i,
+                rst_ni)
+    `MTC_ASSERT(PrefetchValidCount, $countones(prefetch_valid_q[size_class]
+                ) == 32'(prefetch_count_q[size_class]), clk_i, rst_ni)
+    `MTC_ASSERT(RefillInboundNoUnderflow,
+                !(retire_take && retire_alloc
                 && retire_class == ClassW'(size_class) && refill_inbound_q[size_class] == '0),
                 clk_i, rst_ni)
     `MTC_ASSERT(StockMatchesCount, stock_q[size_class] == (prefetch_count_q[size_class] != '0),
                 clk_i, rst_ni)
-    `MTC_ASSERT(WaitingMatchesState, req_i.valid && layout_ready && !cmd_active |-> waiting_q[size_class]
+    `MTC_ASSERT(WaitingMatchesState,
+                req_i.valid && layout_ready && !cmd_active |-> waiting_q[size_class]
                 == (ring_count_q[size_class] != '0 || transit_q[size_class] != '0
                     || bump_q[size_class] < slots[size_class]
                     || refill_inbound_q[size_class] != '0 || free_inbound_q[size_class] != '0),
                 clk_i, rst_ni)
-    `MTC_ASSERT(FreeInboundNoUnderflow, !(retire_take && retire_keep
+    `MTC_ASSERT(FreeInboundNoUnderflow,
+                !(retire_take && retire_keep
                 && retire_class == ClassW'(size_class) && free_inbound_q[size_class] == '0),
                 clk_i, rst_ni)
   end
@@ -973,8 +977,8 @@ module mtc_alloc
 
   `MTC_COVER(FreeToRing, retire_to_spill && !retire_drain, clk_i, rst_ni)
   `MTC_COVER(RefillWithFreeWaiting, refill_active && free_valid && !free_take, clk_i, rst_ni)
-  `MTC_COVER(RequestWaitsForRefill, req_i.valid && !req_take && layout_ready && !cmd_active,
-             clk_i, rst_ni)
+  `MTC_COVER(RequestWaitsForRefill, req_i.valid && !req_take && layout_ready && !cmd_active, clk_i,
+             rst_ni)
   `MTC_COVER(DoubleFreeCaught, retire_take && retire_error == ErrAllocDoubleFree, clk_i, rst_ni)
   `MTC_COVER(DoubleFreeInPrefetch, stage_push && stage_kind_q == OpFree && stage_in_prefetch,
              clk_i, rst_ni)
@@ -989,7 +993,8 @@ module mtc_alloc
   assign answer_product = term_base + SectorW'(answer_index_q * ((answer_class_q == '0) ? SectorW'(1)
                                                                  : SectorW'(answer_class_q)));
 
-  `MTC_ASSERT(SectorIsBasePlusProduct, answer_valid_q |-> answer_sector == answer_product, clk_i, rst_ni)
+  `MTC_ASSERT(SectorIsBasePlusProduct, answer_valid_q |-> answer_sector == answer_product, clk_i,
+              rst_ni)
 
   // A slot never sits in a prefetch twice
   logic push_in_prefetch;
@@ -1027,7 +1032,9 @@ module mtc_alloc
     end
   end
 
-  `MTC_ASSERT(NoSecondHandOut, rsp_o.valid && rsp_o.ok && last_valid_q[rsp_o.size_class]
-              |-> rsp_o.index != last_index_q[rsp_o.size_class], clk_i, rst_ni)
+  `MTC_ASSERT(
+      NoSecondHandOut,
+      rsp_o.valid && rsp_o.ok && last_valid_q[rsp_o.size_class] |-> rsp_o.index != last_index_q[rsp_o.size_class],
+      clk_i, rst_ni)
 `endif
 endmodule

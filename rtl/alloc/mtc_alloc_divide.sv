@@ -6,20 +6,20 @@
 module mtc_alloc_divide
   import mtc_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  mtc_cfg_t             cfg_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input mtc_cfg_t cfg_i,
 
-  input  logic                 accept_i,
-  input  alloc_free_t          free_i,
-  output logic                 free_ready_o,
+    input  logic        accept_i,
+    input  alloc_free_t free_i,
+    output logic        free_ready_o,
 
-  output logic                 valid_o,
-  input  logic                 ready_i,
-  output logic [ClassW-1:0]    class_o,
-  output logic [SectorW-1:0]   index_o,
-  output logic [SectorW-1:0]   location_o,
-  output logic                 misaligned_o
+    output logic               valid_o,
+    input  logic               ready_i,
+    output logic [ ClassW-1:0] class_o,
+    output logic [SectorW-1:0] index_o,
+    output logic [SectorW-1:0] location_o,
+    output logic               misaligned_o
 );
   `include "mtc_assert.svh"
 
@@ -27,19 +27,17 @@ module mtc_alloc_divide
   localparam int unsigned StepBits = 8;
   localparam int unsigned DividendW = Stages * StepBits;
 
-  function automatic logic [StepBits+ClassW-1:0] divide_step(
-    input logic [ClassW-1:0]   remainder,
-    input logic [StepBits-1:0] bits,
-    input logic [ClassW-1:0]   divisor
-  );
-    logic [ClassW:0]       partial;
-    logic [ClassW-1:0]     rest;
-    logic [StepBits-1:0]   quotient;
+  function automatic logic [StepBits+ClassW-1:0] divide_step(input logic [ClassW-1:0] remainder,
+                                                             input logic [StepBits-1:0] bits,
+                                                             input logic [ClassW-1:0] divisor);
+    logic [    ClassW:0] partial;
+    logic [  ClassW-1:0] rest;
+    logic [StepBits-1:0] quotient;
     rest = remainder;
     for (int unsigned bit_index = StepBits; bit_index > 0; bit_index--) begin
       partial = {rest, bits[bit_index-1]};
       if (partial >= {1'b0, divisor}) begin
-        partial = partial - {1'b0, divisor};
+        partial               = partial - {1'b0, divisor};
         quotient[bit_index-1] = 1'b1;
       end else begin
         quotient[bit_index-1] = 1'b0;
@@ -55,32 +53,32 @@ module mtc_alloc_divide
   localparam int unsigned IntakeDepth = 2;
   localparam int unsigned IntakeCountW = $clog2(IntakeDepth + 1);
 
-  logic [SectorW-1:0]      region_base;
+  logic [     SectorW-1:0] region_base;
   logic                    intake_full;
   logic                    intake_empty;
   logic                    intake_pop;
-  logic [ClassW-1:0]       intake_class;
-  logic [SectorW-1:0]      intake_location;
-  logic [SectorW-1:0]      intake_base;
+  logic [      ClassW-1:0] intake_class;
+  logic [     SectorW-1:0] intake_location;
+  logic [     SectorW-1:0] intake_base;
   logic [IntakeCountW-1:0] intake_count;
 
   assign region_base  = (free_i.size_class == '0) ? '0 : cfg_i.class_sector_base[free_i.size_class];
   assign free_ready_o = accept_i && !intake_full;
 
   mtc_fifo #(
-    .Width(IntakeW),
-    .Depth(IntakeDepth)
+      .Width(IntakeW),
+      .Depth(IntakeDepth)
   ) u_intake (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (free_i.valid && free_ready_o),
-    .data_i ({free_i.size_class, free_i.location, region_base}),
-    .full_o (intake_full),
-    .pop_i  (intake_pop),
-    .data_o ({intake_class, intake_location, intake_base}),
-    .empty_o(intake_empty),
-    .count_o(intake_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (free_i.valid && free_ready_o),
+      .data_i ({free_i.size_class, free_i.location, region_base}),
+      .full_o (intake_full),
+      .pop_i  (intake_pop),
+      .data_o ({intake_class, intake_location, intake_base}),
+      .empty_o(intake_empty),
+      .count_o(intake_count)
   );
 
   // Region offset
@@ -89,15 +87,15 @@ module mtc_alloc_divide
   assign offset = {1'b0, intake_location} - {1'b0, intake_base};
 
   // Stage registers
-  logic [Stages:0]                  valid_q;
-  logic [Stages:0][ClassW-1:0]      class_q;
-  logic [Stages:0][ClassW-1:0]      divisor_q;
-  logic [Stages:0][DividendW-1:0]   dividend_q;
-  logic [Stages:0][DividendW-1:0]   quotient_q;
-  logic [Stages:0][ClassW-1:0]      remainder_q;
-  logic [Stages:0]                  below_q;
-  logic [Stages:0][SectorW-1:0]     location_q;
-  logic [Stages:0]                  advance;
+  logic [Stages:0]                valid_q;
+  logic [Stages:0][   ClassW-1:0] class_q;
+  logic [Stages:0][   ClassW-1:0] divisor_q;
+  logic [Stages:0][DividendW-1:0] dividend_q;
+  logic [Stages:0][DividendW-1:0] quotient_q;
+  logic [Stages:0][   ClassW-1:0] remainder_q;
+  logic [Stages:0]                below_q;
+  logic [Stages:0][  SectorW-1:0] location_q;
+  logic [Stages:0]                advance;
 
   always_comb begin
     advance[Stages] = valid_q[Stages] && ready_i;
@@ -138,14 +136,15 @@ module mtc_alloc_divide
         logic [StepBits+ClassW-1:0] step;
         step = divide_step(remainder_q[stage-1], dividend_q[stage-1][DividendW-1-:StepBits],
                            divisor_q[stage-1]);
-        class_q[stage]     <= class_q[stage-1];
-        divisor_q[stage]   <= divisor_q[stage-1];
-        dividend_q[stage]  <= dividend_q[stage-1] << StepBits;
-        quotient_q[stage]  <= {quotient_q[stage-1][DividendW-StepBits-1:0],
-                               step[StepBits+ClassW-1:ClassW]};
+        class_q[stage] <= class_q[stage-1];
+        divisor_q[stage] <= divisor_q[stage-1];
+        dividend_q[stage] <= dividend_q[stage-1] << StepBits;
+        quotient_q[stage] <= {
+          quotient_q[stage-1][DividendW-StepBits-1:0], step[StepBits+ClassW-1:ClassW]
+        };
         remainder_q[stage] <= step[ClassW-1:0];
-        below_q[stage]     <= below_q[stage-1];
-        location_q[stage]  <= location_q[stage-1];
+        below_q[stage] <= below_q[stage-1];
+        location_q[stage] <= location_q[stage-1];
       end
     end
   end
@@ -168,8 +167,8 @@ module mtc_alloc_divide
     end
   end
 
-  `MTC_ASSERT(NothingLostOrDoubled, in_flight_q == $countones(valid_q) + 32'(intake_count),
-              clk_i, rst_ni)
+  `MTC_ASSERT(NothingLostOrDoubled, in_flight_q == $countones(valid_q) + 32'(intake_count), clk_i,
+              rst_ni)
 `endif
 
   `MTC_ASSERT_STABLE(OutputStable, valid_o, ready_i, {class_o, index_o, location_o}, clk_i, rst_ni)

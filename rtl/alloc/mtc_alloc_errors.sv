@@ -4,28 +4,28 @@
 module mtc_alloc_errors
   import mtc_pkg::*;
 #(
-  parameter int unsigned ReadErrors = 4,
-  parameter int unsigned WriteErrors = 16,
-  localparam int unsigned ReadCountW = $clog2(ReadErrors + 1),
-  localparam int unsigned WriteCountW = $clog2(WriteErrors + 1)
+    parameter  int unsigned ReadErrors  = 4,
+    parameter  int unsigned WriteErrors = 16,
+    localparam int unsigned ReadCountW  = $clog2(ReadErrors + 1),
+    localparam int unsigned WriteCountW = $clog2(WriteErrors + 1)
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                   slot_valid_i,
-  input  err_code_e              slot_code_i,
-  input  logic [SyndromeW-1:0]   slot_syndrome_i,
+    input logic                      slot_valid_i,
+    input err_code_e                 slot_code_i,
+    input logic      [SyndromeW-1:0] slot_syndrome_i,
 
-  input  logic                   read_valid_i,
-  input  logic [SyndromeW-1:0]   read_syndrome_i,
-  input  logic                   write_valid_i,
-  input  logic [SyndromeW-1:0]   write_syndrome_i,
+    input logic                 read_valid_i,
+    input logic [SyndromeW-1:0] read_syndrome_i,
+    input logic                 write_valid_i,
+    input logic [SyndromeW-1:0] write_syndrome_i,
 
-  output logic [ReadCountW-1:0]  read_count_o,
-  output logic [WriteCountW-1:0] write_count_o,
-  output logic                   idle_o,
+    output logic [ ReadCountW-1:0] read_count_o,
+    output logic [WriteCountW-1:0] write_count_o,
+    output logic                   idle_o,
 
-  output err_report_t            err_o
+    output err_report_t err_o
 );
   `include "mtc_assert.svh"
 
@@ -39,35 +39,35 @@ module mtc_alloc_errors
   logic                 write_full;
 
   mtc_fifo #(
-    .Width(SyndromeW),
-    .Depth(ReadErrors)
+      .Width(SyndromeW),
+      .Depth(ReadErrors)
   ) u_read (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (read_valid_i),
-    .data_i (read_syndrome_i),
-    .full_o (read_full),
-    .pop_i  (read_pop),
-    .data_o (read_head),
-    .empty_o(read_empty),
-    .count_o(read_count_o)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (read_valid_i),
+      .data_i (read_syndrome_i),
+      .full_o (read_full),
+      .pop_i  (read_pop),
+      .data_o (read_head),
+      .empty_o(read_empty),
+      .count_o(read_count_o)
   );
 
   mtc_fifo #(
-    .Width(SyndromeW),
-    .Depth(WriteErrors)
+      .Width(SyndromeW),
+      .Depth(WriteErrors)
   ) u_write (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (write_valid_i),
-    .data_i (write_syndrome_i),
-    .full_o (write_full),
-    .pop_i  (write_pop),
-    .data_o (write_head),
-    .empty_o(write_empty),
-    .count_o(write_count_o)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (write_valid_i),
+      .data_i (write_syndrome_i),
+      .full_o (write_full),
+      .pop_i  (write_pop),
+      .data_o (write_head),
+      .empty_o(write_empty),
+      .count_o(write_count_o)
   );
 
   // Slot faults first, then read errors, then write errors

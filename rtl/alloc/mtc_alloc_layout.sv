@@ -2,19 +2,19 @@
 module mtc_alloc_layout
   import mtc_pkg::*;
 #(
-  parameter int unsigned LineAddrW = NearAddrW - 6,
-  parameter int unsigned SaveLines = 2,
-  parameter int unsigned SettleCycles = 15
+    parameter int unsigned LineAddrW = NearAddrW - 6,
+    parameter int unsigned SaveLines = 2,
+    parameter int unsigned SettleCycles = 15
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  input  mtc_cfg_t                                cfg_i,
-  input  logic                                    restart_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input mtc_cfg_t cfg_i,
+    input logic     restart_i,
 
-  output logic [NumClasses-1:0][SectorCountW-1:0] slots_o,
-  output logic [NumClasses-1:0][LineAddrW-1:0]    ring_line_o,
-  output logic [NumClasses-1:0][LineAddrW-1:0]    bitmap_line_o,
-  output logic                                    ready_o
+    output logic [NumClasses-1:0][SectorCountW-1:0] slots_o,
+    output logic [NumClasses-1:0][   LineAddrW-1:0] ring_line_o,
+    output logic [NumClasses-1:0][   LineAddrW-1:0] bitmap_line_o,
+    output logic                                    ready_o
 );
   `include "mtc_assert.svh"
 
@@ -41,8 +41,8 @@ module mtc_alloc_layout
   // Lines taken by each ring (16 entries a line) and bitmap (512 bits a line)
   logic [NumClasses-1:0][LineAddrW-1:0] ring_lines_q;
   logic [NumClasses-1:0][LineAddrW-1:0] bitmap_lines_q;
-  logic [LineAddrW-1:0]                 ring_base_q;
-  logic [LineAddrW-1:0]                 bitmap_base_q;
+  logic [ LineAddrW-1:0]                ring_base_q;
+  logic [ LineAddrW-1:0]                bitmap_base_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,7 +76,7 @@ module mtc_alloc_layout
       ring_line_q[0]   <= ring_base_q + LineAddrW'(SaveLines);
       bitmap_line_q[0] <= bitmap_base_q;
       for (int unsigned size_class = 1; size_class < NumClasses; size_class++) begin
-        ring_line_q[size_class] <= ring_line_q[size_class-1] + ring_lines_q[size_class-1];
+        ring_line_q[size_class]   <= ring_line_q[size_class-1] + ring_lines_q[size_class-1];
         bitmap_line_q[size_class] <= bitmap_line_q[size_class-1] + bitmap_lines_q[size_class-1];
       end
     end

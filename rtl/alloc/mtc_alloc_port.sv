@@ -2,61 +2,61 @@
 module mtc_alloc_port
   import mtc_pkg::*;
 #(
-  parameter int unsigned LineAddrW = NearAddrW - 6,
-  parameter int unsigned CountW = SectorCountW,
-  parameter int unsigned OpW = 2,
-  parameter int unsigned WriteBeats = 4
+    parameter int unsigned LineAddrW = NearAddrW - 6,
+    parameter int unsigned CountW = SectorCountW,
+    parameter int unsigned OpW = 2,
+    parameter int unsigned WriteBeats = 4
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic [LineAddrW-1:0]              save_line_i,
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [LineAddrW-1:0] save_line_i,
 
-  // reads
-  input  logic                              bitmap_ar_valid_i,
-  input  logic [LineAddrW-1:0]              bitmap_ar_line_i,
-  input  logic [OpW-1:0]                    bitmap_ar_op_i,
-  output logic                              bitmap_ar_take_o,
-  input  logic                              refill_ar_valid_i,
-  input  logic [LineAddrW-1:0]              refill_ar_line_i,
-  output logic                              refill_ar_take_o,
-  input  logic                              restore_ar_valid_i,
-  input  logic                              restore_ar_index_i,
-  output logic                              restore_ar_take_o,
+    // reads
+    input  logic                 bitmap_ar_valid_i,
+    input  logic [LineAddrW-1:0] bitmap_ar_line_i,
+    input  logic [      OpW-1:0] bitmap_ar_op_i,
+    output logic                 bitmap_ar_take_o,
+    input  logic                 refill_ar_valid_i,
+    input  logic [LineAddrW-1:0] refill_ar_line_i,
+    output logic                 refill_ar_take_o,
+    input  logic                 restore_ar_valid_i,
+    input  logic                 restore_ar_index_i,
+    output logic                 restore_ar_take_o,
 
-  // writes
-  input  logic                              bitmap_aw_valid_i,
-  input  logic [LineAddrW-1:0]              bitmap_aw_line_i,
-  input  logic [OpW-1:0]                    bitmap_aw_op_i,
-  input  logic [5:0]                        bitmap_aw_byte_index_i,
-  input  logic [7:0]                        bitmap_aw_byte_i,
-  output logic                              bitmap_aw_take_o,
-  input  logic                              ring_aw_valid_i,
-  input  logic [LineAddrW-1:0]              ring_aw_line_i,
-  input  logic [3:0]                        ring_aw_word_i,
-  input  logic [SectorW-1:0]                ring_aw_index_i,
-  output logic                              ring_aw_take_o,
-  input  logic                              save_aw_valid_i,
-  input  logic                              save_aw_index_i,
-  output logic                              save_aw_take_o,
+    // writes
+    input  logic                 bitmap_aw_valid_i,
+    input  logic [LineAddrW-1:0] bitmap_aw_line_i,
+    input  logic [      OpW-1:0] bitmap_aw_op_i,
+    input  logic [          5:0] bitmap_aw_byte_index_i,
+    input  logic [          7:0] bitmap_aw_byte_i,
+    output logic                 bitmap_aw_take_o,
+    input  logic                 ring_aw_valid_i,
+    input  logic [LineAddrW-1:0] ring_aw_line_i,
+    input  logic [          3:0] ring_aw_word_i,
+    input  logic [  SectorW-1:0] ring_aw_index_i,
+    output logic                 ring_aw_take_o,
+    input  logic                 save_aw_valid_i,
+    input  logic                 save_aw_index_i,
+    output logic                 save_aw_take_o,
 
-  // save-area contents
-  input  logic [NumClasses-1:0][CountW-1:0] head_i,
-  input  logic [NumClasses-1:0][CountW-1:0] tail_i,
-  input  logic [NumClasses-1:0][CountW-1:0] count_i,
-  input  logic [NumClasses-1:0][CountW-1:0] bump_i,
+    // save-area contents
+    input logic [NumClasses-1:0][CountW-1:0] head_i,
+    input logic [NumClasses-1:0][CountW-1:0] tail_i,
+    input logic [NumClasses-1:0][CountW-1:0] count_i,
+    input logic [NumClasses-1:0][CountW-1:0] bump_i,
 
-  // responses by source
-  output logic                              bitmap_r_valid_o,
-  output logic                              refill_r_valid_o,
-  output logic                              restore_r_valid_o,
-  output logic                              bitmap_b_valid_o,
-  output logic                              ring_b_valid_o,
-  output logic                              save_b_valid_o,
-  output logic                              r_error_o,
-  output logic                              b_error_o,
+    // responses by source
+    output logic bitmap_r_valid_o,
+    output logic refill_r_valid_o,
+    output logic restore_r_valid_o,
+    output logic bitmap_b_valid_o,
+    output logic ring_b_valid_o,
+    output logic save_b_valid_o,
+    output logic r_error_o,
+    output logic b_error_o,
 
-  output near_req_t                         near_req_o,
-  input  near_rsp_t                         near_rsp_i
+    output near_req_t near_req_o,
+    input  near_rsp_t near_rsp_i
 );
   `include "mtc_assert.svh"
 
@@ -99,14 +99,14 @@ module mtc_alloc_port
   assign aw_free = !aw_valid_q || near_rsp_i.aw_ready;
   assign aw_load = aw_free && !w_full;
 
-  assign bitmap_ar_take_o  = ar_load && bitmap_ar_valid_i;
-  assign refill_ar_take_o  = ar_load && !bitmap_ar_valid_i && refill_ar_valid_i;
+  assign bitmap_ar_take_o = ar_load && bitmap_ar_valid_i;
+  assign refill_ar_take_o = ar_load && !bitmap_ar_valid_i && refill_ar_valid_i;
   assign restore_ar_take_o = ar_load && !bitmap_ar_valid_i && !refill_ar_valid_i
                            && restore_ar_valid_i;
 
   assign bitmap_aw_take_o = aw_load && bitmap_aw_valid_i;
-  assign ring_aw_take_o   = aw_load && !bitmap_aw_valid_i && ring_aw_valid_i;
-  assign save_aw_take_o   = aw_load && !bitmap_aw_valid_i && !ring_aw_valid_i && save_aw_valid_i;
+  assign ring_aw_take_o = aw_load && !bitmap_aw_valid_i && ring_aw_valid_i;
+  assign save_aw_take_o = aw_load && !bitmap_aw_valid_i && !ring_aw_valid_i && save_aw_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,13 +141,13 @@ module mtc_alloc_port
   end
 
   // W beats, queued in AW order as short descriptors
-  logic             w_push;
-  logic [BeatW-1:0] w_push_data;
-  logic             w_empty;
-  logic [BeatW-1:0] w_head;
-  beat_kind_e       w_kind;
-  logic [31:0]      w_word;
-  logic [5:0]       w_position;
+  logic                   w_push;
+  logic       [BeatW-1:0] w_push_data;
+  logic                   w_empty;
+  logic       [BeatW-1:0] w_head;
+  beat_kind_e             w_kind;
+  logic       [     31:0] w_word;
+  logic       [      5:0] w_position;
 
   assign w_push = bitmap_aw_take_o || ring_aw_take_o || save_aw_take_o;
 
@@ -162,19 +162,19 @@ module mtc_alloc_port
   end
 
   mtc_fifo #(
-    .Width(BeatW),
-    .Depth(WriteBeats)
+      .Width(BeatW),
+      .Depth(WriteBeats)
   ) u_w (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (w_push),
-    .data_i (w_push_data),
-    .full_o (w_full),
-    .pop_i  (near_rsp_i.w_ready && !w_empty),
-    .data_o (w_head),
-    .empty_o(w_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (w_push),
+      .data_i (w_push_data),
+      .full_o (w_full),
+      .pop_i  (near_rsp_i.w_ready && !w_empty),
+      .data_o (w_head),
+      .empty_o(w_empty),
+      .count_o()
   );
 
   assign {w_kind, w_word, w_position} = w_head;
@@ -186,7 +186,7 @@ module mtc_alloc_port
     save_data = '0;
     for (int unsigned slot = 0; slot < 4; slot++) begin
       int unsigned size_class;
-      size_class = 4 * 32'(w_position[0]) + slot;
+      size_class                 = 4 * 32'(w_position[0]) + slot;
       save_data[128*slot+:32]    = 32'(head_i[size_class]);
       save_data[128*slot+32+:32] = 32'(tail_i[size_class]);
       save_data[128*slot+64+:32] = 32'(count_i[size_class]);
@@ -218,12 +218,12 @@ module mtc_alloc_port
       near_req_o.w.last = 1'b1;
       case (w_kind)
         BeatBitmap: begin
-          near_req_o.w.data = {(NearDataW / 8){w_word[7:0]}};
-          near_req_o.w.strb = {{(NearDataW / 8 - 1){1'b0}}, 1'b1} << w_position;
+          near_req_o.w.data = {(NearDataW / 8) {w_word[7:0]}};
+          near_req_o.w.strb = {{(NearDataW / 8 - 1) {1'b0}}, 1'b1} << w_position;
         end
         BeatRing: begin
-          near_req_o.w.data = {(NearDataW / 32){w_word}};
-          near_req_o.w.strb = {{(NearDataW / 8 - 4){1'b0}}, 4'hF} << {w_position[3:0], 2'b00};
+          near_req_o.w.data = {(NearDataW / 32) {w_word}};
+          near_req_o.w.strb = {{(NearDataW / 8 - 4) {1'b0}}, 4'hF} << {w_position[3:0], 2'b00};
         end
         BeatSave: begin
           near_req_o.w.data = save_data;
@@ -241,10 +241,10 @@ module mtc_alloc_port
   logic [NearTagW-1:0] r_tag;
   logic [NearTagW-1:0] b_tag;
 
-  assign r_tag     = near_rsp_i.r.id[NearTagW-1:0];
-  assign b_tag     = near_rsp_i.b.id[NearTagW-1:0];
-  assign r_error_o = near_rsp_i.r.resp != RespOkay;
-  assign b_error_o = near_rsp_i.b.resp != RespOkay;
+  assign r_tag             = near_rsp_i.r.id[NearTagW-1:0];
+  assign b_tag             = near_rsp_i.b.id[NearTagW-1:0];
+  assign r_error_o         = near_rsp_i.r.resp != RespOkay;
+  assign b_error_o         = near_rsp_i.b.resp != RespOkay;
 
   assign bitmap_r_valid_o  = near_rsp_i.r_valid && r_tag[NearTagW-1:4] == 2'd0;
   assign refill_r_valid_o  = near_rsp_i.r_valid && r_tag == TagRefill;
@@ -253,14 +253,16 @@ module mtc_alloc_port
   assign ring_b_valid_o    = near_rsp_i.b_valid && b_tag == TagRing;
   assign save_b_valid_o    = near_rsp_i.b_valid && b_tag == TagSave;
 
-  `MTC_ASSERT_STABLE(NearArStable, near_req_o.ar_valid, near_rsp_i.ar_ready, near_req_o.ar,
-                     clk_i, rst_ni)
-  `MTC_ASSERT_STABLE(NearAwStable, near_req_o.aw_valid, near_rsp_i.aw_ready, near_req_o.aw,
-                     clk_i, rst_ni)
-  `MTC_ASSERT_STABLE(NearWStable, near_req_o.w_valid, near_rsp_i.w_ready, near_req_o.w,
-                     clk_i, rst_ni)
-  `MTC_ASSERT(KnownReadTag, near_rsp_i.r_valid |-> bitmap_r_valid_o || refill_r_valid_o
-                                                || restore_r_valid_o, clk_i, rst_ni)
-  `MTC_ASSERT(KnownWriteTag, near_rsp_i.b_valid |-> bitmap_b_valid_o || ring_b_valid_o
-                                                 || save_b_valid_o, clk_i, rst_ni)
+  `MTC_ASSERT_STABLE(NearArStable, near_req_o.ar_valid, near_rsp_i.ar_ready, near_req_o.ar, clk_i,
+                     rst_ni)
+  `MTC_ASSERT_STABLE(NearAwStable, near_req_o.aw_valid, near_rsp_i.aw_ready, near_req_o.aw, clk_i,
+                     rst_ni)
+  `MTC_ASSERT_STABLE(NearWStable, near_req_o.w_valid, near_rsp_i.w_ready, near_req_o.w, clk_i,
+                     rst_ni)
+  `MTC_ASSERT(KnownReadTag,
+              near_rsp_i.r_valid |-> bitmap_r_valid_o || refill_r_valid_o || restore_r_valid_o,
+              clk_i, rst_ni)
+  `MTC_ASSERT(KnownWriteTag,
+              near_rsp_i.b_valid |-> bitmap_b_valid_o || ring_b_valid_o || save_b_valid_o, clk_i,
+              rst_ni)
 endmodule

@@ -6,52 +6,52 @@
 module mtc_alloc_refill
   import mtc_pkg::*;
 #(
-  parameter int unsigned LineAddrW = NearAddrW - 6,
-  parameter int unsigned CountW = SectorCountW,
-  parameter int unsigned LevelW = 7,
-  parameter int unsigned PrefetchDepth = 32,
-  parameter int unsigned RingLineEntries = 16,
-  parameter int unsigned FrameBumpDepth = 8,
-  parameter int unsigned SlotBumpDepth = 4,
-  localparam int unsigned EntryCountW = $clog2(RingLineEntries + 1)
+    parameter int unsigned LineAddrW = NearAddrW - 6,
+    parameter int unsigned CountW = SectorCountW,
+    parameter int unsigned LevelW = 7,
+    parameter int unsigned PrefetchDepth = 32,
+    parameter int unsigned RingLineEntries = 16,
+    parameter int unsigned FrameBumpDepth = 8,
+    parameter int unsigned SlotBumpDepth = 4,
+    localparam int unsigned EntryCountW = $clog2(RingLineEntries + 1)
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  logic                                 allow_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic allow_i,
 
-  input  logic [NumClasses-1:0][CountW-1:0]    slots_i,
-  input  logic [NumClasses-1:0][LineAddrW-1:0] ring_line_i,
-  input  logic [NumClasses-1:0][CountW-1:0]    head_i,
-  input  logic [NumClasses-1:0][CountW-1:0]    ring_count_i,
-  input  logic [NumClasses-1:0][CountW-1:0]    bump_i,
-  input  logic [NumClasses-1:0][LevelW-1:0]    level_i,
-  input  logic [NumClasses-1:0]                busy_i,
+    input logic [NumClasses-1:0][   CountW-1:0] slots_i,
+    input logic [NumClasses-1:0][LineAddrW-1:0] ring_line_i,
+    input logic [NumClasses-1:0][   CountW-1:0] head_i,
+    input logic [NumClasses-1:0][   CountW-1:0] ring_count_i,
+    input logic [NumClasses-1:0][   CountW-1:0] bump_i,
+    input logic [NumClasses-1:0][   LevelW-1:0] level_i,
+    input logic [NumClasses-1:0]                busy_i,
 
-  // entries taken off the ring
-  output logic                                 take_o,
-  output logic [EntryCountW-1:0]               take_count_o,
-  output logic [CountW-1:0]                    head_next_o,
+    // entries taken off the ring
+    output logic                   take_o,
+    output logic [EntryCountW-1:0] take_count_o,
+    output logic [     CountW-1:0] head_next_o,
 
-  // the ring line read
-  output logic                                 ar_valid_o,
-  output logic [LineAddrW-1:0]                 ar_line_o,
-  input  logic                                 ar_take_i,
-  input  logic                                 r_valid_i,
-  input  logic [NearDataW-1:0]                 r_data_i,
-  input  logic                                 r_error_i,
+    // the ring line read
+    output logic                 ar_valid_o,
+    output logic [LineAddrW-1:0] ar_line_o,
+    input  logic                 ar_take_i,
+    input  logic                 r_valid_i,
+    input  logic [NearDataW-1:0] r_data_i,
+    input  logic                 r_error_i,
 
-  // entries towards the bitmap check
-  output logic                                 entry_valid_o,
-  input  logic                                 entry_ready_i,
-  output logic [ClassW-1:0]                    entry_class_o,
-  output logic [SectorW-1:0]                   entry_index_o,
-  output logic                                 entry_high_o,
-  output logic                                 entry_bump_o,
+    // entries towards the bitmap check
+    output logic               entry_valid_o,
+    input  logic               entry_ready_i,
+    output logic [ ClassW-1:0] entry_class_o,
+    output logic [SectorW-1:0] entry_index_o,
+    output logic               entry_high_o,
+    output logic               entry_bump_o,
 
-  output logic                                 active_o,
-  output logic [ClassW-1:0]                    class_o,
-  output logic [EntryCountW-1:0]               reserved_o,
-  output logic [EntryCountW-1:0]               held_o
+    output logic                   active_o,
+    output logic [     ClassW-1:0] class_o,
+    output logic [EntryCountW-1:0] reserved_o,
+    output logic [EntryCountW-1:0] held_o
 );
   `include "mtc_assert.svh"
 
@@ -63,18 +63,18 @@ module mtc_alloc_refill
     RefillDrain
   } refill_state_e;
 
-  refill_state_e          state_q;
-  logic [ClassW-1:0]      class_q;
-  logic [EntryCountW-1:0] remaining_q;
-  logic [3:0]             slot_q;
-  logic [LineAddrW-1:0]   line_q;
-  logic [NearDataW-1:0]   data_q;
+  refill_state_e                   state_q;
+  logic          [     ClassW-1:0] class_q;
+  logic          [EntryCountW-1:0] remaining_q;
+  logic          [            3:0] slot_q;
+  logic          [  LineAddrW-1:0] line_q;
+  logic          [  NearDataW-1:0] data_q;
 
   // Ring pick: the lowest class with ring entries and room for a line. We
   // leave one more place than a line needs, because a free can reserve a place
   // in the cycle the pick is made.
-  logic              pick;
-  logic [ClassW-1:0] pick_class;
+  logic                            pick;
+  logic          [     ClassW-1:0] pick_class;
 
   always_comb begin
     pick       = 1'b0;
@@ -114,12 +114,12 @@ module mtc_alloc_refill
   // The three candidate heads are formed in parallel with the compares, so
   // the path holds one subtract and one compare rather than a subtract, an
   // add and a compare in a row.
-  logic [CountW-1:0]      head;
-  logic [CountW-1:0]      to_wrap;
-  logic [CountW-1:0]      ring_count;
+  logic [     CountW-1:0] head;
+  logic [     CountW-1:0] to_wrap;
+  logic [     CountW-1:0] ring_count;
   logic [EntryCountW-1:0] line_rest;
-  logic [CountW-1:0]      line_end;
-  logic [CountW-1:0]      ring_end;
+  logic [     CountW-1:0] line_end;
+  logic [     CountW-1:0] ring_end;
   logic                   wrap_first;
   logic                   count_first;
   logic [EntryCountW-1:0] size;
@@ -154,9 +154,9 @@ module mtc_alloc_refill
   logic        ring_entry;
   logic        ring_take;
 
-  assign word       = data_q[{slot_q, 5'd0}+:32];
-  assign ring_entry = state_q == RefillDrain && remaining_q != '0 && !busy_i[class_q];
-  assign ring_take  = ring_entry && entry_ready_i;
+  assign word          = data_q[{slot_q, 5'd0}+:32];
+  assign ring_entry    = state_q == RefillDrain && remaining_q != '0 && !busy_i[class_q];
+  assign ring_take     = ring_entry && entry_ready_i;
 
   assign entry_valid_o = ring_entry || (bump_pick && allow_i);
   assign entry_class_o = ring_entry ? class_q : bump_class;
@@ -227,6 +227,7 @@ module mtc_alloc_refill
 
   `MTC_ASSERT(ResponseExpected, r_valid_i |-> state_q == RefillWait, clk_i, rst_ni)
   `MTC_ASSERT(TakeWithinRing, take_o |-> CountW'(size) <= ring_count && size != '0, clk_i, rst_ni)
-  `MTC_ASSERT(BumpWithinSlots, entry_valid_o && entry_bump_o
-                               |-> bump_i[entry_class_o] < slots_i[entry_class_o], clk_i, rst_ni)
+  `MTC_ASSERT(BumpWithinSlots,
+              entry_valid_o && entry_bump_o |-> bump_i[entry_class_o] < slots_i[entry_class_o],
+              clk_i, rst_ni)
 endmodule

@@ -1,11 +1,11 @@
 // CRC-32 (zlib convention) over up to Bytes bytes a cycle, combinational
 module mtc_crc32 #(
-  parameter int unsigned Bytes = 8
+    parameter int unsigned Bytes = 8
 ) (
-  input  logic [31:0]                  state_i,
-  input  logic [Bytes*8-1:0]           data_i,
-  input  logic [$clog2(Bytes+1)-1:0]   count_i,
-  output logic [31:0]                  state_o
+    input  logic [               31:0] state_i,
+    input  logic [        Bytes*8-1:0] data_i,
+    input  logic [$clog2(Bytes+1)-1:0] count_i,
+    output logic [               31:0] state_o
 );
   `include "mtc_assert.svh"
 

@@ -1,27 +1,27 @@
 // Flop FIFO with registered full and empty flags
 module mtc_fifo #(
-  parameter int unsigned Width = 8,
-  parameter int unsigned Depth = 4
+    parameter int unsigned Width = 8,
+    parameter int unsigned Depth = 4
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             clear_i,
-  input  logic             push_i,
-  input  logic [Width-1:0] data_i,
-  output logic             full_o,
-  input  logic             pop_i,
-  output logic [Width-1:0] data_o,
-  output logic             empty_o,
-  output logic [$clog2(Depth+1)-1:0] count_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       clear_i,
+    input  logic                       push_i,
+    input  logic [          Width-1:0] data_i,
+    output logic                       full_o,
+    input  logic                       pop_i,
+    output logic [          Width-1:0] data_o,
+    output logic                       empty_o,
+    output logic [$clog2(Depth+1)-1:0] count_o
 );
   `include "mtc_assert.svh"
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountW = $clog2(Depth + 1);
 
-  logic [Width-1:0]  storage_q [Depth];
-  logic [PtrW-1:0]   write_ptr_q;
-  logic [PtrW-1:0]   read_ptr_q;
+  logic [ Width-1:0] storage_q   [Depth];
+  logic [  PtrW-1:0] write_ptr_q;
+  logic [  PtrW-1:0] read_ptr_q;
   logic [CountW-1:0] count_q;
   logic              do_push;
   logic              do_pop;

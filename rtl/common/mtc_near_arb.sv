@@ -8,17 +8,17 @@
 module mtc_near_arb
   import mtc_pkg::*;
 #(
-  parameter int unsigned WriteOrderDepth = 16,
-  parameter int unsigned BackgroundAge = 32
+    parameter int unsigned WriteOrderDepth = 16,
+    parameter int unsigned BackgroundAge   = 32
 ) (
-  input  logic            clk_i,
-  input  logic            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  near_req_t [3:0] src_req_i,
-  output near_rsp_t [3:0] src_rsp_o,
+    input  near_req_t [3:0] src_req_i,
+    output near_rsp_t [3:0] src_rsp_o,
 
-  output near_req_t       near_req_o,
-  input  near_rsp_t       near_rsp_i
+    output near_req_t near_req_o,
+    input  near_rsp_t near_rsp_i
 );
   `include "mtc_assert.svh"
 
@@ -27,8 +27,8 @@ module mtc_near_arb
   // Address channel requests
   logic [Sources-1:0] ar_request;
   logic [Sources-1:0] aw_request;
-  logic [3:0]         ar_background;
-  logic [3:0]         aw_background;
+  logic [        3:0] ar_background;
+  logic [        3:0] aw_background;
   logic               running_q;
 
   for (genvar source = 0; source < Sources; source++) begin : g_requests
@@ -58,27 +58,27 @@ module mtc_near_arb
   logic                aw_grant_valid;
 
   mtc_near_arb_pick #(
-    .BackgroundAge(BackgroundAge)
+      .BackgroundAge(BackgroundAge)
   ) u_ar_pick (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .request_i   (ar_request),
-    .background_i(ar_background),
-    .ready_i     (near_rsp_i.ar_ready),
-    .grant_o     (ar_grant),
-    .valid_o     (ar_grant_valid)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (ar_request),
+      .background_i(ar_background),
+      .ready_i     (near_rsp_i.ar_ready),
+      .grant_o     (ar_grant),
+      .valid_o     (ar_grant_valid)
   );
 
   mtc_near_arb_pick #(
-    .BackgroundAge(BackgroundAge)
+      .BackgroundAge(BackgroundAge)
   ) u_aw_pick (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .request_i   (aw_request),
-    .background_i(aw_background),
-    .ready_i     (near_rsp_i.aw_ready && !write_order_full),
-    .grant_o     (aw_grant),
-    .valid_o     (aw_grant_valid)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .request_i   (aw_request),
+      .background_i(aw_background),
+      .ready_i     (near_rsp_i.aw_ready && !write_order_full),
+      .grant_o     (aw_grant),
+      .valid_o     (aw_grant_valid)
   );
 
   // Write order
@@ -86,19 +86,19 @@ module mtc_near_arb
   assign aw_fire = aw_grant_valid && near_rsp_i.aw_ready && !write_order_full;
 
   mtc_fifo #(
-    .Width(NearSrcW),
-    .Depth(WriteOrderDepth)
+      .Width(NearSrcW),
+      .Depth(WriteOrderDepth)
   ) u_write_order (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (aw_fire),
-    .data_i (aw_grant),
-    .full_o (write_order_full),
-    .pop_i  (w_fire && near_req_o.w.last),
-    .data_o (write_order_head),
-    .empty_o(write_order_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (aw_fire),
+      .data_i (aw_grant),
+      .full_o (write_order_full),
+      .pop_i  (w_fire && near_req_o.w.last),
+      .data_o (write_order_head),
+      .empty_o(write_order_empty),
+      .count_o()
   );
 
   // An AW granted this cycle may send its first beat at once
@@ -116,7 +116,7 @@ module mtc_near_arb
 
   // Master side
   always_comb begin
-    near_req_o = '0;
+    near_req_o          = '0;
 
     near_req_o.ar_valid = ar_grant_valid;
     near_req_o.ar       = src_req_i[ar_grant].ar;
@@ -146,24 +146,28 @@ module mtc_near_arb
 
       src_rsp_o[source].r_valid  = near_rsp_i.r_valid
                                    && (near_rsp_i.r.id[NearIdW-1-:NearSrcW] == NearSrcW'(source));
-      src_rsp_o[source].r        = near_rsp_i.r;
-      src_rsp_o[source].r.id     = {{NearSrcW{1'b0}}, near_rsp_i.r.id[NearTagW-1:0]};
+      src_rsp_o[source].r = near_rsp_i.r;
+      src_rsp_o[source].r.id = {{NearSrcW{1'b0}}, near_rsp_i.r.id[NearTagW-1:0]};
 
       src_rsp_o[source].b_valid  = near_rsp_i.b_valid
                                    && (near_rsp_i.b.id[NearIdW-1-:NearSrcW] == NearSrcW'(source));
-      src_rsp_o[source].b        = near_rsp_i.b;
-      src_rsp_o[source].b.id     = {{NearSrcW{1'b0}}, near_rsp_i.b.id[NearTagW-1:0]};
+      src_rsp_o[source].b = near_rsp_i.b;
+      src_rsp_o[source].b.id = {{NearSrcW{1'b0}}, near_rsp_i.b.id[NearTagW-1:0]};
     end
   end
 
-  `MTC_ASSERT(ArStable, near_req_o.ar_valid && !near_rsp_i.ar_ready |=>
-                        near_req_o.ar_valid && $stable(near_req_o.ar), clk_i, rst_ni)
-  `MTC_ASSERT(AwStable, near_req_o.aw_valid && !near_rsp_i.aw_ready |=>
-                        near_req_o.aw_valid && $stable(near_req_o.aw), clk_i, rst_ni)
-  `MTC_ASSERT(RRoutedBySource, near_rsp_i.r_valid |->
-                               src_rsp_o[near_rsp_i.r.id[NearIdW-1-:NearSrcW]].r_valid, clk_i, rst_ni)
-  `MTC_ASSERT(BRoutedBySource, near_rsp_i.b_valid |->
-                               src_rsp_o[near_rsp_i.b.id[NearIdW-1-:NearSrcW]].b_valid, clk_i, rst_ni)
+  `MTC_ASSERT(ArStable,
+              near_req_o.ar_valid && !near_rsp_i.ar_ready |=> near_req_o.ar_valid && $stable
+              (near_req_o.ar), clk_i, rst_ni)
+  `MTC_ASSERT(AwStable,
+              near_req_o.aw_valid && !near_rsp_i.aw_ready |=> near_req_o.aw_valid && $stable
+              (near_req_o.aw), clk_i, rst_ni)
+  `MTC_ASSERT(RRoutedBySource,
+              near_rsp_i.r_valid |-> src_rsp_o[near_rsp_i.r.id[NearIdW-1-:NearSrcW]].r_valid,
+              clk_i, rst_ni)
+  `MTC_ASSERT(BRoutedBySource,
+              near_rsp_i.b_valid |-> src_rsp_o[near_rsp_i.b.id[NearIdW-1-:NearSrcW]].b_valid,
+              clk_i, rst_ni)
   `MTC_ASSERT(WFromOldestAw, near_req_o.w_valid |-> !write_order_empty || aw_fire, clk_i, rst_ni)
   `MTC_ASSERT(WOrderNotOverflowed, aw_fire |-> !write_order_full, clk_i, rst_ni)
   `MTC_ASSERT(ROnlyOneSource, $onehot0({src_rsp_o[3].r_valid, src_rsp_o[2].r_valid,

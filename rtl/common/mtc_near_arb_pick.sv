@@ -6,15 +6,15 @@
 module mtc_near_arb_pick
   import mtc_pkg::*;
 #(
-  parameter int unsigned BackgroundAge = 32
+    parameter int unsigned BackgroundAge = 32
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  logic [3:0]          request_i,
-  input  logic [3:0]          background_i,
-  input  logic                ready_i,
-  output logic [NearSrcW-1:0] grant_o,
-  output logic                valid_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic [         3:0] request_i,
+    input  logic [         3:0] background_i,
+    input  logic                ready_i,
+    output logic [NearSrcW-1:0] grant_o,
+    output logic                valid_o
 );
   `include "mtc_assert.svh"
 
@@ -23,10 +23,10 @@ module mtc_near_arb_pick
   logic                held_q;
   logic [NearSrcW-1:0] held_grant_q;
   logic [NearSrcW-1:0] last_shared_q;
-  logic [AgeW-1:0]     age_q;
+  logic [    AgeW-1:0] age_q;
   logic                aged;
-  logic [3:0]          waiting_background;
-  logic [3:0]          shared;
+  logic [         3:0] waiting_background;
+  logic [         3:0] shared;
   logic [NearSrcW-1:0] shared_grant;
   logic                shared_valid;
   logic [NearSrcW-1:0] late_grant;
@@ -42,7 +42,7 @@ module mtc_near_arb_pick
   function automatic logic [NearSrcW:0] round_robin(input logic [3:0] mask,
                                                     input logic [NearSrcW-1:0] last);
     logic [NearSrcW-1:0] candidate;
-    logic [NearSrcW:0]   pick;
+    logic [  NearSrcW:0] pick;
     pick      = '0;
     candidate = last;
     for (int unsigned step = 0; step < 3; step++) begin
@@ -52,14 +52,14 @@ module mtc_near_arb_pick
     return pick;
   endfunction
 
-  assign aged = (age_q == AgeW'(BackgroundAge));
+  assign aged               = (age_q == AgeW'(BackgroundAge));
   assign waiting_background = request_i & background_i & ~(4'b1 << NearSrcMeta);
 
   always_comb begin
-    shared = request_i & (~background_i | {4{aged}});
-    shared[NearSrcMeta] = 1'b0;
+    shared                       = request_i & (~background_i | {4{aged}});
+    shared[NearSrcMeta]          = 1'b0;
     {shared_valid, shared_grant} = round_robin(shared, last_shared_q);
-    {late_valid, late_grant} = round_robin(waiting_background, last_shared_q);
+    {late_valid, late_grant}     = round_robin(waiting_background, last_shared_q);
   end
 
   // Priority order
@@ -104,7 +104,8 @@ module mtc_near_arb_pick
               clk_i, rst_ni)
   `MTC_ASSERT(HeldRequestStays, held_q |-> request_i[held_grant_q], clk_i, rst_ni)
   `MTC_ASSERT(GrantIsRequested, valid_o |-> request_i[grant_o], clk_i, rst_ni)
-  `MTC_ASSERT(ForegroundBeforeBackground,
-              !held_q && valid_o && background_i[grant_o] && !aged |->
-                (request_i & ~background_i) == '0, clk_i, rst_ni)
+  `MTC_ASSERT(
+      ForegroundBeforeBackground,
+      !held_q && valid_o && background_i[grant_o] && !aged |-> (request_i & ~background_i) == '0,
+      clk_i, rst_ni)
 endmodule

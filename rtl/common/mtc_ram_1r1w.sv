@@ -1,15 +1,15 @@
 // One-read one-write RAM wrapper, read data registered one cycle after the address
 module mtc_ram_1r1w #(
-  parameter int unsigned Width = 64,
-  parameter int unsigned Depth = 64
+    parameter int unsigned Width = 64,
+    parameter int unsigned Depth = 64
 ) (
-  input  logic                     clk_i,
-  input  logic                     write_i,
-  input  logic [$clog2(Depth)-1:0] write_addr_i,
-  input  logic [Width-1:0]         write_data_i,
-  input  logic                     read_i,
-  input  logic [$clog2(Depth)-1:0] read_addr_i,
-  output logic [Width-1:0]         read_data_o
+    input  logic                     clk_i,
+    input  logic                     write_i,
+    input  logic [$clog2(Depth)-1:0] write_addr_i,
+    input  logic [        Width-1:0] write_data_i,
+    input  logic                     read_i,
+    input  logic [$clog2(Depth)-1:0] read_addr_i,
+    output logic [        Width-1:0] read_data_o
 );
   `include "mtc_assert.svh"
 
@@ -31,13 +31,13 @@ module mtc_ram_1r1w #(
 
   if (UseMacro) begin : g_macro
 `ifdef SYNTHESIS
-    logic [Rows-1:0][Columns*MacroWidth-1:0] row_data;
-    logic [Columns*MacroWidth-1:0]           write_wide;
-    logic [RowW-1:0]                         read_row_q;
-    logic [RowW-1:0]                         read_row;
-    logic [RowW-1:0]                         write_row;
+    logic [              Rows-1:0][Columns*MacroWidth-1:0] row_data;
+    logic [Columns*MacroWidth-1:0]                         write_wide;
+    logic [              RowW-1:0]                         read_row_q;
+    logic [              RowW-1:0]                         read_row;
+    logic [              RowW-1:0]                         write_row;
 
-    assign write_wide = {{(Columns * MacroWidth - Width){1'b0}}, write_data_i};
+    assign write_wide = {{(Columns * MacroWidth - Width) {1'b0}}, write_data_i};
 
     if (Rows > 1) begin : g_rows
       assign read_row  = read_addr_i[AddrW-1:MacroAddrW];
@@ -55,27 +55,27 @@ module mtc_ram_1r1w #(
       for (genvar column = 0; column < Columns; column++) begin : g_column
         if (MacroDepth == 128) begin : g_deep
           fakeregfile_128x64 u_macro (
-            .wclk     (clk_i),
-            .rclk     (clk_i),
-            .wen_in   (write_i && (write_row == RowW'(row))),
-            .waddr_in (write_addr_i[MacroAddrW-1:0]),
-            .wdata_in (write_wide[column*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}}),
-            .ren_in   (read_i && (read_row == RowW'(row))),
-            .raddr_in (read_addr_i[MacroAddrW-1:0]),
-            .rdata_out(row_data[row][column*MacroWidth+:MacroWidth])
+              .wclk     (clk_i),
+              .rclk     (clk_i),
+              .wen_in   (write_i && (write_row == RowW'(row))),
+              .waddr_in (write_addr_i[MacroAddrW-1:0]),
+              .wdata_in (write_wide[column*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .ren_in   (read_i && (read_row == RowW'(row))),
+              .raddr_in (read_addr_i[MacroAddrW-1:0]),
+              .rdata_out(row_data[row][column*MacroWidth+:MacroWidth])
           );
         end else begin : g_shallow
           fakeregfile_64x64 u_macro (
-            .wclk     (clk_i),
-            .rclk     (clk_i),
-            .wen_in   (write_i && (write_row == RowW'(row))),
-            .waddr_in (write_addr_i[MacroAddrW-1:0]),
-            .wdata_in (write_wide[column*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}}),
-            .ren_in   (read_i && (read_row == RowW'(row))),
-            .raddr_in (read_addr_i[MacroAddrW-1:0]),
-            .rdata_out(row_data[row][column*MacroWidth+:MacroWidth])
+              .wclk     (clk_i),
+              .rclk     (clk_i),
+              .wen_in   (write_i && (write_row == RowW'(row))),
+              .waddr_in (write_addr_i[MacroAddrW-1:0]),
+              .wdata_in (write_wide[column*MacroWidth+:MacroWidth]),
+              .wmask_in ({MacroWidth{1'b1}}),
+              .ren_in   (read_i && (read_row == RowW'(row))),
+              .raddr_in (read_addr_i[MacroAddrW-1:0]),
+              .rdata_out(row_data[row][column*MacroWidth+:MacroWidth])
           );
         end
       end
@@ -86,7 +86,7 @@ module mtc_ram_1r1w #(
   end else begin : g_flops
     // Behavioural array. A read of the address written in the same cycle
     // returns the old word, as the register-file macros do.
-    logic [Width-1:0] storage_q [Depth];
+    logic [Width-1:0] storage_q[Depth];
 
     always_ff @(posedge clk_i) begin
       if (write_i) storage_q[write_addr_i] <= write_data_i;

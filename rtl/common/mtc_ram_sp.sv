@@ -1,14 +1,14 @@
 // Single-port RAM wrapper, read data one cycle after the address
 module mtc_ram_sp #(
-  parameter int unsigned Width = 64,
-  parameter int unsigned Depth = 64
+    parameter int unsigned Width = 64,
+    parameter int unsigned Depth = 64
 ) (
-  input  logic                     clk_i,
-  input  logic                     enable_i,
-  input  logic                     write_i,
-  input  logic [$clog2(Depth)-1:0] addr_i,
-  input  logic [Width-1:0]         write_data_i,
-  output logic [Width-1:0]         read_data_o
+    input  logic                     clk_i,
+    input  logic                     enable_i,
+    input  logic                     write_i,
+    input  logic [$clog2(Depth)-1:0] addr_i,
+    input  logic [        Width-1:0] write_data_i,
+    output logic [        Width-1:0] read_data_o
 );
   `include "mtc_assert.svh"
 
@@ -32,13 +32,13 @@ module mtc_ram_sp #(
 
   if (UseMacro) begin : g_macro
 `ifdef SYNTHESIS
-    logic [Rows-1:0][Columns*MacroWidth-1:0] row_data;
-    logic [Columns*MacroWidth-1:0]           write_wide;
-    logic [RowW-1:0]                         row_q;
-    logic [RowW-1:0]                         row;
-    logic [MacroAddrW-1:0]                   macro_addr;
+    logic [              Rows-1:0][Columns*MacroWidth-1:0] row_data;
+    logic [Columns*MacroWidth-1:0]                         write_wide;
+    logic [              RowW-1:0]                         row_q;
+    logic [              RowW-1:0]                         row;
+    logic [        MacroAddrW-1:0]                         macro_addr;
 
-    assign write_wide = {{(Columns * MacroWidth - Width){1'b0}}, write_data_i};
+    assign write_wide = {{(Columns * MacroWidth - Width) {1'b0}}, write_data_i};
     assign macro_addr = MacroAddrW'(addr_i);
 
     if (Rows > 1) begin : g_rows
@@ -57,39 +57,39 @@ module mtc_ram_sp #(
         assign select = enable_i && (row == RowW'(row_index));
         if (MacroDepth == 64) begin : g_64
           fakeram7_64x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (select),
-            .we_in  (write_i),
-            .addr_in(macro_addr),
-            .wd_in  (write_wide[column*MacroWidth+:MacroWidth]),
-            .rd_out (row_data[row_index][column*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (select),
+              .we_in  (write_i),
+              .addr_in(macro_addr),
+              .wd_in  (write_wide[column*MacroWidth+:MacroWidth]),
+              .rd_out (row_data[row_index][column*MacroWidth+:MacroWidth])
           );
         end else if (MacroDepth == 128) begin : g_128
           fakeram7_128x64 u_macro (
-            .clk    (clk_i),
-            .ce_in  (select),
-            .we_in  (write_i),
-            .addr_in(macro_addr),
-            .wd_in  (write_wide[column*MacroWidth+:MacroWidth]),
-            .rd_out (row_data[row_index][column*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (select),
+              .we_in  (write_i),
+              .addr_in(macro_addr),
+              .wd_in  (write_wide[column*MacroWidth+:MacroWidth]),
+              .rd_out (row_data[row_index][column*MacroWidth+:MacroWidth])
           );
         end else if (MacroDepth == 256) begin : g_256
           fakeram7_256x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (select),
-            .we_in  (write_i),
-            .addr_in(macro_addr),
-            .wd_in  (write_wide[column*MacroWidth+:MacroWidth]),
-            .rd_out (row_data[row_index][column*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (select),
+              .we_in  (write_i),
+              .addr_in(macro_addr),
+              .wd_in  (write_wide[column*MacroWidth+:MacroWidth]),
+              .rd_out (row_data[row_index][column*MacroWidth+:MacroWidth])
           );
         end else begin : g_2048
           fakeram7_2048x39 u_macro (
-            .clk    (clk_i),
-            .ce_in  (select),
-            .we_in  (write_i),
-            .addr_in(macro_addr),
-            .wd_in  (write_wide[column*MacroWidth+:MacroWidth]),
-            .rd_out (row_data[row_index][column*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .ce_in  (select),
+              .we_in  (write_i),
+              .addr_in(macro_addr),
+              .wd_in  (write_wide[column*MacroWidth+:MacroWidth]),
+              .rd_out (row_data[row_index][column*MacroWidth+:MacroWidth])
           );
         end
       end
@@ -98,7 +98,7 @@ module mtc_ram_sp #(
     assign read_data_o = row_data[row_q][Width-1:0];
 `endif
   end else begin : g_flops
-    logic [Width-1:0] storage_q [Depth];
+    logic [Width-1:0] storage_q[Depth];
 
     always_ff @(posedge clk_i) begin
       if (enable_i && write_i) storage_q[addr_i] <= write_data_i;

@@ -1,11 +1,11 @@
 // Reset synchronizer: asynchronous assertion, synchronous release
 module mtc_rst_sync #(
-  parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_early_no,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_early_no,
+    output logic rst_no
 );
   `include "mtc_assert.svh"
 
@@ -21,7 +21,7 @@ module mtc_rst_sync #(
 
   // One edge ahead of rst_no, for port enable flops that must rise with it
   assign rst_early_no = sync_q[Stages-2];
-  assign rst_no = sync_q[Stages-1];
+  assign rst_no       = sync_q[Stages-1];
 
   `MTC_ASSERT_INIT(EnoughStages, Stages >= 2)
 endmodule

@@ -1,17 +1,17 @@
 // Extended Hamming (128,120) decoder: corrects one bit, detects two
 module mtc_secded_dec (
-  input  mtc_pkg::meta_entry_t  entry_i,
-  output mtc_pkg::meta_fields_t fields_o,
-  output logic                  corrected_o,
-  output logic                  uncorrectable_o,
-  output logic [7:0]            syndrome_o
+    input  mtc_pkg::meta_entry_t        entry_i,
+    output mtc_pkg::meta_fields_t       fields_o,
+    output logic                        corrected_o,
+    output logic                        uncorrectable_o,
+    output logic                  [7:0] syndrome_o
 );
   `include "mtc_assert.svh"
   import mtc_pkg::*;
 
   logic [EntryDataW-1:0] data;
   logic [EntryDataW-1:0] flip;
-  logic [6:0]            position;
+  logic [           6:0] position;
   logic                  parity;
 
   assign data = entry_i.fields;

@@ -1,12 +1,12 @@
 // Extended Hamming (128,120) encoder for metadata entries
 module mtc_secded_enc (
-  input  mtc_pkg::meta_fields_t fields_i,
-  output mtc_pkg::meta_entry_t  entry_o
+    input  mtc_pkg::meta_fields_t fields_i,
+    output mtc_pkg::meta_entry_t  entry_o
 );
   `include "mtc_assert.svh"
   import mtc_pkg::*;
 
-  logic [EntryDataW-1:0]  data;
+  logic [ EntryDataW-1:0] data;
   logic [EntryCheckW-1:0] check;
 
   assign data = fields_i;

@@ -8,19 +8,19 @@ module mtc_comp
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // page lines in order 0 to 63
-  input  comp_line_t line_i,
-  output logic       line_ready_o,
-  input  logic       flush_i,
+    // page lines in order 0 to 63
+    input  comp_line_t line_i,
+    output logic       line_ready_o,
+    input  logic       flush_i,
 
-  // outcome of the page, then its stream in 32-byte beats
-  output comp_result_t result_o,
-  input  logic         release_i,
-  output comp_beat_t   beat_o,
-  input  logic         beat_ready_i
+    // outcome of the page, then its stream in 32-byte beats
+    output comp_result_t result_o,
+    input  logic         release_i,
+    output comp_beat_t   beat_o,
+    input  logic         beat_ready_i
 );
   `include "mtc_assert.svh"
 
@@ -115,20 +115,20 @@ module mtc_comp
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      core_q    <= CoreIdle;
-      packing_q <= 1'b0;
-      dead_q    <= 1'b0;
-      result_q  <= '0;
-      pending_q <= '0;
+      core_q         <= CoreIdle;
+      packing_q      <= 1'b0;
+      dead_q         <= 1'b0;
+      result_q       <= '0;
+      pending_q      <= '0;
       write_half_q   <= 1'b0;
       result_half_q  <= 1'b0;
       pending_half_q <= 1'b0;
     end else if (flush_i) begin
-      core_q    <= CoreIdle;
-      packing_q <= 1'b0;
-      dead_q    <= 1'b0;
-      result_q  <= '0;
-      pending_q <= '0;
+      core_q         <= CoreIdle;
+      packing_q      <= 1'b0;
+      dead_q         <= 1'b0;
+      result_q       <= '0;
+      pending_q      <= '0;
       write_half_q   <= 1'b0;
       result_half_q  <= 1'b0;
       pending_half_q <= 1'b0;
@@ -164,92 +164,92 @@ module mtc_comp
 
   // Datapath
   mtc_comp_pagebuf #(
-    .Ports    (1),
-    .WidePorts(WidePorts)
+      .Ports    (1),
+      .WidePorts(WidePorts)
   ) u_pagebuf (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (flush_i),
-    .line_i      (line_i),
-    .line_ready_o(line_ready_o),
-    .page_full_o (page_full),
-    .page_lines_o(page_lines),
-    .page_zero_o (page_zero),
-    .page_half_o (),
-    .page_free_i (page_free),
-    .read_i      (scan_read),
-    .read_word_i (scan_word),
-    .read_pair_o (scan_pair),
-    .wide_read_i (wide_read),
-    .wide_word_i (wide_word),
-    .wide_data_o (wide_data)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_i),
+      .line_i      (line_i),
+      .line_ready_o(line_ready_o),
+      .page_full_o (page_full),
+      .page_lines_o(page_lines),
+      .page_zero_o (page_zero),
+      .page_half_o (),
+      .page_free_i (page_free),
+      .read_i      (scan_read),
+      .read_word_i (scan_word),
+      .read_pair_o (scan_pair),
+      .wide_read_i (wide_read),
+      .wide_word_i (wide_word),
+      .wide_data_o (wide_data)
   );
 
   mtc_comp_scan u_scan (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .start_i     (start),
-    .abort_i     (abort),
-    .retire_i    (retire),
-    .lines_i     (page_lines),
-    .read_o      (scan_read),
-    .read_word_o (scan_word),
-    .read_pair_i (scan_pair),
-    .slot_write_o(slot_write),
-    .slot_word_o (slot_word),
-    .slot_o      (slot)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start),
+      .abort_i     (abort),
+      .retire_i    (retire),
+      .lines_i     (page_lines),
+      .read_o      (scan_read),
+      .read_word_o (scan_word),
+      .read_pair_i (scan_pair),
+      .slot_write_o(slot_write),
+      .slot_word_o (slot_word),
+      .slot_o      (slot)
   );
 
   mtc_comp_match u_match (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .start_i     (start),
-    .abort_i     (abort),
-    .slot_write_i(slot_write),
-    .slot_word_i (slot_word),
-    .slot_i      (slot),
-    .retire_o    (retire),
-    .hopeless_o  (hopeless),
-    .backlog_i   (backlog),
-    .read_o      (wide_read[ExtendPort]),
-    .read_word_o (wide_word[ExtendPort]),
-    .read_data_i (wide_data[ExtendPort]),
-    .seq_valid_o (seq_valid),
-    .seq_o       (seq),
-    .seq_ready_i (seq_ready)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start),
+      .abort_i     (abort),
+      .slot_write_i(slot_write),
+      .slot_word_i (slot_word),
+      .slot_i      (slot),
+      .retire_o    (retire),
+      .hopeless_o  (hopeless),
+      .backlog_i   (backlog),
+      .read_o      (wide_read[ExtendPort]),
+      .read_word_o (wide_word[ExtendPort]),
+      .read_data_i (wide_data[ExtendPort]),
+      .seq_valid_o (seq_valid),
+      .seq_o       (seq),
+      .seq_ready_i (seq_ready)
   );
 
   mtc_comp_encode u_encode (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .abort_i    (abort),
-    .enable_i   (packing_q),
-    .seq_valid_i(seq_valid),
-    .seq_i      (seq),
-    .seq_ready_o(seq_ready),
-    .backlog_o  (backlog),
-    .read_o     (wide_read[LiteralPort]),
-    .read_word_o(wide_word[LiteralPort]),
-    .read_data_i(wide_data[LiteralPort]),
-    .chunk_o    (chunk)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .abort_i    (abort),
+      .enable_i   (packing_q),
+      .seq_valid_i(seq_valid),
+      .seq_i      (seq),
+      .seq_ready_o(seq_ready),
+      .backlog_o  (backlog),
+      .read_o     (wide_read[LiteralPort]),
+      .read_word_o(wide_word[LiteralPort]),
+      .read_data_i(wide_data[LiteralPort]),
+      .chunk_o    (chunk)
   );
 
   mtc_comp_outbuf u_outbuf (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .start_i     (pack_start),
-    .abort_i     (flush_i || (packing_q && hopeless)),
-    .write_half_i(write_half_q),
-    .chunk_i     (chunk),
-    .done_o      (done),
-    .overflow_o  (overflow),
-    .length_o    (length),
-    .crc_o       (crc),
-    .stream_i       (stream),
-    .stream_half_i  (result_half_q),
-    .stream_length_i(result_q.length),
-    .beat_o      (beat_o),
-    .beat_ready_i(beat_ready_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (pack_start),
+      .abort_i        (flush_i || (packing_q && hopeless)),
+      .write_half_i   (write_half_q),
+      .chunk_i        (chunk),
+      .done_o         (done),
+      .overflow_o     (overflow),
+      .length_o       (length),
+      .crc_o          (crc),
+      .stream_i       (stream),
+      .stream_half_i  (result_half_q),
+      .stream_length_i(result_q.length),
+      .beat_o         (beat_o),
+      .beat_ready_i   (beat_ready_i)
   );
 
   // Checks

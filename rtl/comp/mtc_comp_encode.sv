@@ -7,24 +7,24 @@ module mtc_comp_encode
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic abort_i,
-  input logic enable_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic abort_i,
+    input logic enable_i,
 
-  // sequences from the match finder
-  input  logic                 seq_valid_i,
-  input  sequence_t            seq_i,
-  output logic                 seq_ready_o,
-  output logic [SeqCountW-1:0] backlog_o,
+    // sequences from the match finder
+    input  logic                      seq_valid_i,
+    input  sequence_t                 seq_i,
+    output logic                      seq_ready_o,
+    output logic      [SeqCountW-1:0] backlog_o,
 
-  // page buffer literal port
-  output logic             read_o,
-  output logic [WordW-1:0] read_word_o,
-  input  logic [WideW-1:0] read_data_i,
+    // page buffer literal port
+    output logic             read_o,
+    output logic [WordW-1:0] read_word_o,
+    input  logic [WideW-1:0] read_data_i,
 
-  // stream bytes
-  output chunk_t chunk_o
+    // stream bytes
+    output chunk_t chunk_o
 );
   `include "mtc_assert.svh"
 
@@ -85,19 +85,19 @@ module mtc_comp_encode
   logic        [            2:0] lane_offset_q;
 
   mtc_fifo #(
-    .Width($bits(sequence_t)),
-    .Depth(SeqQueueDepth)
+      .Width($bits(sequence_t)),
+      .Depth(SeqQueueDepth)
   ) u_queue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(abort_i),
-    .push_i (seq_valid_i),
-    .data_i (seq_i),
-    .full_o (queue_full),
-    .pop_i  (queue_pop),
-    .data_o (queue_head),
-    .empty_o(queue_empty),
-    .count_o(backlog_o)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(abort_i),
+      .push_i (seq_valid_i),
+      .data_i (seq_i),
+      .full_o (queue_full),
+      .pop_i  (queue_pop),
+      .data_o (queue_head),
+      .empty_o(queue_empty),
+      .count_o(backlog_o)
   );
 
   assign seq_ready_o = !queue_full;
@@ -111,13 +111,13 @@ module mtc_comp_encode
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      b_valid_q <= 1'b0;
+      a_valid_q    <= 1'b0;
+      b_valid_q    <= 1'b0;
       emit_valid_q <= 1'b0;
       lane_valid_q <= 1'b0;
     end else if (abort_i) begin
-      a_valid_q <= 1'b0;
-      b_valid_q <= 1'b0;
+      a_valid_q    <= 1'b0;
+      b_valid_q    <= 1'b0;
       emit_valid_q <= 1'b0;
       lane_valid_q <= 1'b0;
     end else begin
@@ -177,14 +177,14 @@ module mtc_comp_encode
   always_comb begin
     logic [ExtW-1:0] offset_bytes;
     logic [ExtW-1:0] length_bytes;
-    emit_load_fields.last = b_last_q;
+    emit_load_fields.last       = b_last_q;
     emit_load_fields.token[7:4] = b_lit_long_q ? 4'hf : b_literals_q[3:0];
     emit_load_fields.token[3:0] = b_last_q ? 4'h0 : (b_match_long_q ? 4'hf : b_match_q[3:0]);
-    emit_load_fields.lit_ext = b_lit_ext_q;
-    emit_load_fields.lit_rest = b_lit_excess_q + 8'(b_lit_ext_q);
-    emit_load_fields.match_ext = b_match_ext_q;
+    emit_load_fields.lit_ext    = b_lit_ext_q;
+    emit_load_fields.lit_rest   = b_lit_excess_q + 8'(b_lit_ext_q);
+    emit_load_fields.match_ext  = b_match_ext_q;
     emit_load_fields.match_rest = b_match_excess_q + 8'(b_match_ext_q);
-    emit_load_fields.offset = b_offset_q;
+    emit_load_fields.offset     = b_offset_q;
     if (!b_head_q) emit_load_fields.head = '0;
     else if (b_lit_long_q) emit_load_fields.head = b_lit_ext_q + ExtW'(2);
     else emit_load_fields.head = ExtW'(1);
@@ -199,13 +199,13 @@ module mtc_comp_encode
   always_ff @(posedge clk_i) begin
     if (b_take) begin
       emit_fields_q    <= emit_load_fields;
-      emit_sent_q   <= '0;
+      emit_sent_q      <= '0;
       emit_remaining_q <= emit_load_total;
       emit_pointer_q   <= emit_load_pointer;
     end else if (emit_go) begin
-      emit_sent_q <= emit_sent_q + TotalW'(SpanBytes);
+      emit_sent_q      <= emit_sent_q + TotalW'(SpanBytes);
       emit_remaining_q <= emit_remaining_q - TotalW'(SpanBytes);
-      emit_pointer_q <= emit_pointer_q + PosW'(SpanBytes);
+      emit_pointer_q   <= emit_pointer_q + PosW'(SpanBytes);
     end
   end
 
@@ -255,8 +255,7 @@ module mtc_comp_encode
   `MTC_ASSERT(chunk_not_empty,
               chunk_o.valid |-> chunk_o.count != '0 && chunk_o.count <= ChunkCountW'(SpanBytes),
               clk_i, rst_ni)
-  `MTC_ASSERT(offset_in_window, b_take && b_head_q && !b_last_q |-> b_offset_q != '0, clk_i,
-              rst_ni)
+  `MTC_ASSERT(offset_in_window, b_take && b_head_q && !b_last_q |-> b_offset_q != '0, clk_i, rst_ni)
   `MTC_ASSERT(tail_record_has_length, b_take && !b_head_q |-> b_tail_q && b_match_long_q, clk_i,
               rst_ni)
 endmodule

@@ -9,30 +9,30 @@ module mtc_comp_match
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic start_i,
-  input logic abort_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    input logic abort_i,
 
-  // window slots from the scanner
-  input  logic                          slot_write_i,
-  input  logic         [     WordW-1:0] slot_word_i,
-  input  window_slot_t                  slot_i,
-  output logic         [WordCountW-1:0] retire_o,
-  output logic                          hopeless_o,
+    // window slots from the scanner
+    input  logic                          slot_write_i,
+    input  logic         [     WordW-1:0] slot_word_i,
+    input  window_slot_t                  slot_i,
+    output logic         [WordCountW-1:0] retire_o,
+    output logic                          hopeless_o,
 
-  // encoder queue fill
-  input logic [SeqCountW-1:0] backlog_i,
+    // encoder queue fill
+    input logic [SeqCountW-1:0] backlog_i,
 
-  // page buffer wide port
-  output logic             read_o,
-  output logic [WordW-1:0] read_word_o,
-  input  logic [WideW-1:0] read_data_i,
+    // page buffer wide port
+    output logic             read_o,
+    output logic [WordW-1:0] read_word_o,
+    input  logic [WideW-1:0] read_data_i,
 
-  // sequences to the encoder
-  output logic      seq_valid_o,
-  output sequence_t seq_o,
-  input  logic      seq_ready_i
+    // sequences to the encoder
+    output logic      seq_valid_o,
+    output sequence_t seq_o,
+    input  logic      seq_ready_i
 );
   `include "mtc_assert.svh"
 
@@ -82,9 +82,9 @@ module mtc_comp_match
 
   // Rate limit. The schedule follows the scanner's slot writes and keeps counting one
   // word a cycle once the page is written, so the lag also bounds the finder's tail.
-  logic [ScheduleW-1:0] schedule_q;
-  logic [ScheduleW-1:0] lag;
-  logic                 crowded_q;
+  logic [ ScheduleW-1:0]           schedule_q;
+  logic [ ScheduleW-1:0]           lag;
+  logic                            crowded_q;
 
   // Seek on the head word. A miss skips the next word as well when that word has no
   // usable hit, so the seek covers sixteen positions a cycle while keeping the priority
@@ -124,7 +124,7 @@ module mtc_comp_match
     found_pos       = {head_word, found_lane};
     found_after_key = head_after_key[found_lane];
 
-    next_found = 1'b0;
+    next_found      = 1'b0;
     for (int lane = 0; lane < WordBytes; lane++) begin
       if (next_hit[lane] && !crowded_q &&
           ({head_next, 3'(lane)} <= PosCountW'(LastMatchStart))) begin
@@ -138,7 +138,7 @@ module mtc_comp_match
       written_q, (found_lane < 3'(WordBytes - MinMatch)) ? WordCountW'(head_word) : head_next
   ));
 
-  assign seek_go   = (state_q == MatchSeek) && seq_ready_i && (page_done || head_ready);
+  assign seek_go = (state_q == MatchSeek) && seq_ready_i && (page_done || head_ready);
   assign extend_go = (state_q == MatchExtend) && seq_ready_i;
 
   // Compare the bytes of the read issued last cycle
@@ -241,7 +241,7 @@ module mtc_comp_match
   logic issue_ok;
 
   assign issue_ok = (issue_pos_q < PosCountW'(MatchEndLimit)) && compare_ready(
-    written_q, WordCountW'(issue_pos_q[PosW-1:3])
+      written_q, WordCountW'(issue_pos_q[PosW-1:3])
   );
 
   always_comb begin
@@ -432,20 +432,21 @@ module mtc_comp_match
               rst_ni)
   `MTC_ASSERT(source_before_start, state_q == MatchExtend |-> source_q < start_q, clk_i, rst_ni)
   `MTC_ASSERT(
-    match_end_legal,
-    seq_valid_o && seq_o.tail |-> seq_o.finish <= PosW'(MatchEndLimit) && seq_o.finish >= seq_o.start[PosW-1:0] + PosW'(MinMatch) && seq_o.start[PosW-1:0] <= PosW'(LastMatchStart),
-    clk_i, rst_ni)
-  `MTC_ASSERT(split_match_is_long,
-              seq_valid_o && !seq_o.tail && !seq_o.last |-> seq_o.finish >= seq_o.start[PosW-1:0] + PosW'(MinMatch + Step),
-              clk_i, rst_ni)
+      match_end_legal,
+      seq_valid_o && seq_o.tail |-> seq_o.finish <= PosW'(MatchEndLimit) && seq_o.finish >= seq_o.start[PosW-1:0] + PosW'(MinMatch) && seq_o.start[PosW-1:0] <= PosW'(LastMatchStart),
+      clk_i, rst_ni)
+  `MTC_ASSERT(
+      split_match_is_long,
+      seq_valid_o && !seq_o.tail && !seq_o.last |-> seq_o.finish >= seq_o.start[PosW-1:0] + PosW'(MinMatch + Step),
+      clk_i, rst_ni)
   `MTC_ASSERT(anchor_monotonic,
               seq_valid_o |-> seq_o.anchor <= seq_o.start[PosW-1:0] || seq_o.last, clk_i, rst_ni)
   `MTC_ASSERT(compare_slot_written, extend_go && cmp_valid_q |-> compare_ready(
                                     written_q, WordCountW'(cmp_pos_q[PosW-1:3])), clk_i, rst_ni)
   `MTC_ASSERT(
-    chain_after_finish,
-    extend_go && cmp_valid_q && stop && chain_known && chain_start |-> chain_pos >= finish, clk_i,
-    rst_ni)
+      chain_after_finish,
+      extend_go && cmp_valid_q && stop && chain_known && chain_start |-> chain_pos >= finish,
+      clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // A head record without its tail is followed by that tail and nothing else

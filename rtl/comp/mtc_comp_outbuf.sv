@@ -6,27 +6,27 @@ module mtc_comp_outbuf
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic start_i,
-  input logic abort_i,
-  input logic write_half_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,
+    input logic abort_i,
+    input logic write_half_i,
 
-  // stream chunks from the encoder
-  input chunk_t chunk_i,
+    // stream chunks from the encoder
+    input chunk_t chunk_i,
 
-  // page outcome
-  output logic                  done_o,
-  output logic                  overflow_o,
-  output logic [StreamLenW-1:0] length_o,
-  output logic [      CrcW-1:0] crc_o,
+    // page outcome
+    output logic                  done_o,
+    output logic                  overflow_o,
+    output logic [StreamLenW-1:0] length_o,
+    output logic [      CrcW-1:0] crc_o,
 
-  // beats of the finished stream
-  input  logic                  stream_i,
-  input  logic                  stream_half_i,
-  input  logic [StreamLenW-1:0] stream_length_i,
-  output comp_beat_t beat_o,
-  input  logic       beat_ready_i
+    // beats of the finished stream
+    input  logic                        stream_i,
+    input  logic                        stream_half_i,
+    input  logic       [StreamLenW-1:0] stream_length_i,
+    output comp_beat_t                  beat_o,
+    input  logic                        beat_ready_i
 );
   `include "mtc_assert.svh"
 
@@ -214,16 +214,16 @@ module mtc_comp_outbuf
   end
 
   mtc_ram_1r1w #(
-    .Width(OutW),
-    .Depth(2 << OutWordW)
+      .Width(OutW),
+      .Depth(2 << OutWordW)
   ) u_ram (
-    .clk_i       (clk_i),
-    .write_i     (write),
-    .write_addr_i({write_half_i, write_index}),
-    .write_data_i(write_data),
-    .read_i      (read),
-    .read_addr_i ({stream_half_i, OutWordW'(beat_next_q)}),
-    .read_data_o (read_data)
+      .clk_i       (clk_i),
+      .write_i     (write),
+      .write_addr_i({write_half_i, write_index}),
+      .write_data_i(write_data),
+      .read_i      (read),
+      .read_addr_i ({stream_half_i, OutWordW'(beat_next_q)}),
+      .read_data_o (read_data)
   );
 
   assign queue_in.beat = read_beat_q;
@@ -232,19 +232,19 @@ module mtc_comp_outbuf
   assign queue_pop     = beat_ready_i && !queue_empty;
 
   mtc_fifo #(
-    .Width(BeatFifoW),
-    .Depth(BeatFifoDepth)
+      .Width(BeatFifoW),
+      .Depth(BeatFifoDepth)
   ) u_beats (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(!stream_i),
-    .push_i (read_q && stream_i),
-    .data_i (queue_in),
-    .full_o (queue_full),
-    .pop_i  (queue_pop),
-    .data_o (queue_out),
-    .empty_o(queue_empty),
-    .count_o(queued)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(!stream_i),
+      .push_i (read_q && stream_i),
+      .data_i (queue_in),
+      .full_o (queue_full),
+      .pop_i  (queue_pop),
+      .data_o (queue_out),
+      .empty_o(queue_empty),
+      .count_o(queued)
   );
 
   assign beat_o.valid = !queue_empty;

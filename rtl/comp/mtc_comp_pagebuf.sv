@@ -6,33 +6,33 @@ module mtc_comp_pagebuf
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
 #(
-  parameter int unsigned Ports = 1,
-  parameter int unsigned WidePorts = 2
+    parameter int unsigned Ports = 1,
+    parameter int unsigned WidePorts = 2
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic flush_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
 
-  // page load
-  input  comp_line_t line_i,
-  output logic       line_ready_o,
+    // page load
+    input  comp_line_t line_i,
+    output logic       line_ready_o,
 
-  // page hand-off
-  output logic                  page_full_o,
-  output logic [LineCountW-1:0] page_lines_o,
-  output logic                  page_zero_o,
-  output logic                  page_half_o,
-  input  logic                  page_free_i,
+    // page hand-off
+    output logic                  page_full_o,
+    output logic [LineCountW-1:0] page_lines_o,
+    output logic                  page_zero_o,
+    output logic                  page_half_o,
+    input  logic                  page_free_i,
 
-  // read ports on the half being compressed
-  input  logic [Ports-1:0]            read_i,
-  input  logic [Ports-1:0][WordW-1:0] read_word_i,
-  output logic [Ports-1:0][PairW-1:0] read_pair_o,
+    // read ports on the half being compressed
+    input  logic [Ports-1:0]            read_i,
+    input  logic [Ports-1:0][WordW-1:0] read_word_i,
+    output logic [Ports-1:0][PairW-1:0] read_pair_o,
 
-  // wide read ports
-  input  logic [WidePorts-1:0]            wide_read_i,
-  input  logic [WidePorts-1:0][WordW-1:0] wide_word_i,
-  output logic [WidePorts-1:0][WideW-1:0] wide_data_o
+    // wide read ports
+    input  logic [WidePorts-1:0]            wide_read_i,
+    input  logic [WidePorts-1:0][WordW-1:0] wide_word_i,
+    output logic [WidePorts-1:0][WideW-1:0] wide_data_o
 );
   `include "mtc_assert.svh"
 
@@ -112,12 +112,12 @@ module mtc_comp_pagebuf
     logic [     Span-1:0][RamW-1:0] words;
 
     if (port >= Ports) begin : g_wide
-      assign port_read = wide_read_i[port-Ports];
-      assign first_word = wide_word_i[port-Ports];
+      assign port_read               = wide_read_i[port-Ports];
+      assign first_word              = wide_word_i[port-Ports];
       assign wide_data_o[port-Ports] = words;
     end else begin : g_narrow
-      assign port_read = read_i[port];
-      assign first_word = read_word_i[port];
+      assign port_read         = read_i[port];
+      assign first_word        = read_word_i[port];
       assign read_pair_o[port] = words;
     end
 
@@ -132,16 +132,16 @@ module mtc_comp_pagebuf
       assign bank_read = port_read && (32'(distance) < Span);
 
       mtc_ram_1r1w #(
-        .Width(RamW),
-        .Depth(Rows)
+          .Width(RamW),
+          .Depth(Rows)
       ) u_ram (
-        .clk_i       (clk_i),
-        .write_i     (line_take),
-        .write_addr_i({load_half_q, load_line_q}),
-        .write_data_i(line_i.data[bank*RamW+:RamW]),
-        .read_i      (bank_read),
-        .read_addr_i ({comp_half_q, bank_line}),
-        .read_data_o (bank_data[bank])
+          .clk_i       (clk_i),
+          .write_i     (line_take),
+          .write_addr_i({load_half_q, load_line_q}),
+          .write_data_i(line_i.data[bank*RamW+:RamW]),
+          .read_i      (bank_read),
+          .read_addr_i ({comp_half_q, bank_line}),
+          .read_data_o (bank_data[bank])
       );
     end
 

@@ -127,8 +127,8 @@ package mtc_comp_pkg;
   typedef logic [31:0][SpanW-1:0] crc_data_mask_t;
 
   function automatic crc_state_mask_t crc_state_masks(input int unsigned bytes);
-    logic [31:0] crc;
-    crc_state_mask_t masks;
+    logic            [31:0] crc;
+    crc_state_mask_t        masks;
     masks = '0;
     for (int unsigned column = 0; column < 32; column++) begin
       crc = 32'd1 << column;
@@ -141,8 +141,8 @@ package mtc_comp_pkg;
   endfunction
 
   function automatic crc_data_mask_t crc_data_masks();
-    logic [31:0] crc;
-    crc_data_mask_t masks;
+    logic           [31:0] crc;
+    crc_data_mask_t        masks;
     masks = '0;
     for (int unsigned column = 0; column < SpanW; column++) begin
       crc = 32'd1 << (column % 8);

@@ -8,22 +8,22 @@ module mtc_comp_scan
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
 (
-  input logic                  clk_i,
-  input logic                  rst_ni,
-  input logic                  start_i,
-  input logic                  abort_i,
-  input logic [WordCountW-1:0] retire_i,
-  input logic [LineCountW-1:0] lines_i,
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  start_i,
+    input logic                  abort_i,
+    input logic [WordCountW-1:0] retire_i,
+    input logic [LineCountW-1:0] lines_i,
 
-  // page buffer scan port
-  output logic             read_o,
-  output logic [WordW-1:0] read_word_o,
-  input  logic [PairW-1:0] read_pair_i,
+    // page buffer scan port
+    output logic             read_o,
+    output logic [WordW-1:0] read_word_o,
+    input  logic [PairW-1:0] read_pair_i,
 
-  // window slot of one scanned word
-  output logic                     slot_write_o,
-  output logic         [WordW-1:0] slot_word_o,
-  output window_slot_t             slot_o
+    // window slot of one scanned word
+    output logic                     slot_write_o,
+    output logic         [WordW-1:0] slot_word_o,
+    output window_slot_t             slot_o
 );
   `include "mtc_assert.svh"
 
@@ -220,16 +220,16 @@ module mtc_comp_scan
 
   for (genvar bank = 0; bank < HashBanks; bank++) begin : g_bank
     mtc_ram_1r1w #(
-      .Width(HashEntryW),
-      .Depth(BankEntries)
+        .Width(HashEntryW),
+        .Depth(BankEntries)
     ) u_ram (
-      .clk_i       (clk_i),
-      .write_i     (bank_write[bank]),
-      .write_addr_i(bank_write_index[bank]),
-      .write_data_i(bank_write_entry[bank]),
-      .read_i      (bank_read[bank]),
-      .read_addr_i (bank_read_index[bank]),
-      .read_data_o (bank_entry[bank])
+        .clk_i       (clk_i),
+        .write_i     (bank_write[bank]),
+        .write_addr_i(bank_write_index[bank]),
+        .write_data_i(bank_write_entry[bank]),
+        .read_i      (bank_read[bank]),
+        .read_addr_i (bank_read_index[bank]),
+        .read_data_o (bank_entry[bank])
     );
   end
 

@@ -7,37 +7,37 @@
 module mtc_ctrl
   import mtc_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // APB slave
-  input  logic                         psel_i,
-  input  logic                         penable_i,
-  input  logic                         pwrite_i,
-  input  logic [ApbAddrW-1:0]          paddr_i,
-  input  logic [ApbDataW-1:0]          pwdata_i,
-  input  logic [ApbDataW/8-1:0]        pstrb_i,
-  output logic [ApbDataW-1:0]          prdata_o,
-  output logic                         pready_o,
-  output logic                         pslverr_o,
+    // APB slave
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [  ApbAddrW-1:0] paddr_i,
+    input  logic [  ApbDataW-1:0] pwdata_i,
+    input  logic [ApbDataW/8-1:0] pstrb_i,
+    output logic [  ApbDataW-1:0] prdata_o,
+    output logic                  pready_o,
+    output logic                  pslverr_o,
 
-  output mtc_cfg_t                     cfg_o,
+    output mtc_cfg_t cfg_o,
 
-  // commands to the metadata unit
-  output meta_req_t                    meta_req_o,
-  input  logic                         meta_req_ready_i,
-  input  meta_rsp_t                    meta_rsp_i,
+    // commands to the metadata unit
+    output meta_req_t meta_req_o,
+    input  logic      meta_req_ready_i,
+    input  meta_rsp_t meta_rsp_i,
 
-  // error reports and events
-  input  err_report_t [ErrSources-1:0] err_i,
-  input  mig_events_t                  events_i,
-  input  logic [FrameCountW-1:0]       free_frames_i,
+    // error reports and events
+    input err_report_t [ ErrSources-1:0] err_i,
+    input mig_events_t                   events_i,
+    input logic        [FrameCountW-1:0] free_frames_i,
 
-  // allocator save and restore
-  output alloc_cmd_t                   alloc_cmd_o,
-  input  alloc_cmd_done_t              alloc_cmd_done_i,
+    // allocator save and restore
+    output alloc_cmd_t      alloc_cmd_o,
+    input  alloc_cmd_done_t alloc_cmd_done_i,
 
-  output logic                         irq_o
+    output logic irq_o
 );
   `include "mtc_assert.svh"
 
@@ -116,26 +116,26 @@ module mtc_ctrl
   localparam logic [15:0] RetryBackstopReset = 16'h0100;
   localparam logic [15:0] SweepIntervalReset = 16'h0010;
 
-  mtc_cfg_t cfg_q;
-  mtc_cfg_t cfg_d;
+  mtc_cfg_t                      cfg_q;
+  mtc_cfg_t                      cfg_d;
 
-  logic [IrqBits-1:0] irq_status_q;
-  logic [IrqBits-1:0] irq_status_d;
-  logic [IrqBits-1:0] irq_enable_q;
-  logic [IrqBits-1:0] irq_enable_d;
-  logic [PageW-1:0]   cmd_page_q;
-  logic [PageW-1:0]   cmd_page_d;
-  cmd_op_e            cmd_op_q;
-  cmd_state_e         cmd_state_q;
-  cmd_state_e         cmd_state_d;
-  logic               cmd_done_q;
-  logic               cmd_error_q;
-  meta_status_e       cmd_meta_status_q;
-  logic [15:0]        backoff_q;
+  logic         [   IrqBits-1:0] irq_status_q;
+  logic         [   IrqBits-1:0] irq_status_d;
+  logic         [   IrqBits-1:0] irq_enable_q;
+  logic         [   IrqBits-1:0] irq_enable_d;
+  logic         [     PageW-1:0] cmd_page_q;
+  logic         [     PageW-1:0] cmd_page_d;
+  cmd_op_e                       cmd_op_q;
+  cmd_state_e                    cmd_state_q;
+  cmd_state_e                    cmd_state_d;
+  logic                          cmd_done_q;
+  logic                          cmd_error_q;
+  meta_status_e                  cmd_meta_status_q;
+  logic         [          15:0] backoff_q;
 
   // Registered reports and events
-  err_report_t [ErrSources-1:0] err_q;
-  mig_events_t                  events_q;
+  err_report_t  [ErrSources-1:0] err_q;
+  mig_events_t                   events_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,61 +148,61 @@ module mtc_ctrl
   end
 
   // Counters and log
-  logic [Counters-1:0]               counter_clear;
-  logic [Counters-1:0][CounterW-1:0] counters;
-  logic [ErrorClasses-1:0]           class_hit;
+  logic [    Counters-1:0]               counter_clear;
+  logic [    Counters-1:0][CounterW-1:0] counters;
+  logic [ErrorClasses-1:0]               class_hit;
 
   mtc_ctrl_stats #(
-    .Counters    (Counters),
-    .ErrorClasses(ErrorClasses)
+      .Counters    (Counters),
+      .ErrorClasses(ErrorClasses)
   ) u_stats (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .err_i      (err_q),
-    .events_i   (events_q),
-    .clear_i    (counter_clear),
-    .counters_o (counters),
-    .class_hit_o(class_hit)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .err_i      (err_q),
+      .events_i   (events_q),
+      .clear_i    (counter_clear),
+      .counters_o (counters),
+      .class_hit_o(class_hit)
   );
 
-  logic                  log_pop;
-  logic                  log_overflow_clear;
-  logic                  log_valid;
-  err_code_e             log_code;
-  err_src_e              log_source;
-  logic                  log_quarantined;
-  logic [PageW-1:0]      log_page;
-  logic [SyndromeW-1:0]  log_syndrome;
-  logic [LogCountW-1:0]  log_count;
-  logic [CounterW-1:0]   log_overflow;
-  logic                  log_overflow_event;
+  logic                      log_pop;
+  logic                      log_overflow_clear;
+  logic                      log_valid;
+  err_code_e                 log_code;
+  err_src_e                  log_source;
+  logic                      log_quarantined;
+  logic      [    PageW-1:0] log_page;
+  logic      [SyndromeW-1:0] log_syndrome;
+  logic      [LogCountW-1:0] log_count;
+  logic      [ CounterW-1:0] log_overflow;
+  logic                      log_overflow_event;
 
   mtc_ctrl_log u_log (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .err_i             (err_q),
-    .pop_i             (log_pop),
-    .overflow_clear_i  (log_overflow_clear),
-    .head_valid_o      (log_valid),
-    .head_code_o       (log_code),
-    .head_source_o     (log_source),
-    .head_quarantined_o(log_quarantined),
-    .head_page_o       (log_page),
-    .head_syndrome_o   (log_syndrome),
-    .count_o           (log_count),
-    .overflow_o        (log_overflow),
-    .overflow_event_o  (log_overflow_event)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .err_i             (err_q),
+      .pop_i             (log_pop),
+      .overflow_clear_i  (log_overflow_clear),
+      .head_valid_o      (log_valid),
+      .head_code_o       (log_code),
+      .head_source_o     (log_source),
+      .head_quarantined_o(log_quarantined),
+      .head_page_o       (log_page),
+      .head_syndrome_o   (log_syndrome),
+      .count_o           (log_count),
+      .overflow_o        (log_overflow),
+      .overflow_event_o  (log_overflow_event)
   );
 
   // APB access phase
-  logic        pready_q;
-  logic        access;
-  logic [31:0] read_value;
-  logic        mapped;
-  logic        layout;
+  logic                pready_q;
+  logic                access;
+  logic [        31:0] read_value;
+  logic                mapped;
+  logic                layout;
   logic [ApbAddrW-1:0] address;
-  logic [ClassW-1:0]   class_index;
-  logic [5:0]          counter_index;
+  logic [  ClassW-1:0] class_index;
+  logic [         5:0] counter_index;
   logic                cmd_busy;
   logic                alloc_cmd_running;
 
@@ -219,25 +219,26 @@ module mtc_ctrl
     mapped     = 1'b1;
     layout     = 1'b0;
     case (address)
-      AddrId: read_value = IdValue;
-      AddrCtrl: read_value = {30'd0, cfg_q.migrate_enable, cfg_q.enable};
-      AddrStatus: read_value = {30'd0, log_valid, cmd_busy};
-      AddrFreeFrames: read_value = 32'(free_frames_i);
-      AddrCmdPage: read_value = 32'(cmd_page_q);
-      AddrCmd: read_value = 32'(cmd_op_q);
+      AddrId:               read_value = IdValue;
+      AddrCtrl:             read_value = {30'd0, cfg_q.migrate_enable, cfg_q.enable};
+      AddrStatus:           read_value = {30'd0, log_valid, cmd_busy};
+      AddrFreeFrames:       read_value = 32'(free_frames_i);
+      AddrCmdPage:          read_value = 32'(cmd_page_q);
+      AddrCmd:              read_value = 32'(cmd_op_q);
       AddrCmdStatus: begin
-        read_value = {21'd0, cmd_meta_status_q, 1'b0, cmd_op_q, 1'b0, cmd_error_q,
-                      cmd_done_q, cmd_busy};
+        read_value = {
+          21'd0, cmd_meta_status_q, 1'b0, cmd_op_q, 1'b0, cmd_error_q, cmd_done_q, cmd_busy
+        };
       end
-      AddrIrqStatus: read_value = 32'(irq_status_q);
-      AddrIrqEnable: read_value = 32'(irq_enable_q);
+      AddrIrqStatus:        read_value = 32'(irq_status_q);
+      AddrIrqEnable:        read_value = 32'(irq_enable_q);
       AddrLogHead: begin
         read_value = {log_valid, 16'd0, log_count, log_quarantined, log_source, log_code};
       end
-      AddrLogPage: read_value = 32'(log_page);
-      AddrLogSyndrome: read_value = log_syndrome;
-      AddrLogPop: read_value = '0;
-      AddrLogOverflow: read_value = log_overflow;
+      AddrLogPage:          read_value = 32'(log_page);
+      AddrLogSyndrome:      read_value = log_syndrome;
+      AddrLogPop:           read_value = '0;
+      AddrLogOverflow:      read_value = log_overflow;
       AddrPageCount: begin
         read_value = 32'(cfg_q.page_count);
         layout     = 1'b1;
@@ -278,15 +279,15 @@ module mtc_ctrl
         read_value = 32'(cfg_q.bitmap_base[NearAddrW-1:32]);
         layout     = 1'b1;
       end
-      AddrLowWatermark: read_value = 32'(cfg_q.low_watermark);
-      AddrHighWatermark: read_value = 32'(cfg_q.high_watermark);
-      AddrBwBytes: read_value = cfg_q.bw_bytes;
-      AddrBwBurst: read_value = cfg_q.bw_burst;
+      AddrLowWatermark:     read_value = 32'(cfg_q.low_watermark);
+      AddrHighWatermark:    read_value = 32'(cfg_q.high_watermark);
+      AddrBwBytes:          read_value = cfg_q.bw_bytes;
+      AddrBwBurst:          read_value = cfg_q.bw_burst;
       AddrWriteWaitTimeout: read_value = cfg_q.write_wait_timeout;
-      AddrJobTimeout: read_value = cfg_q.job_timeout;
-      AddrRetryBackstop: read_value = 32'(cfg_q.retry_backstop);
-      AddrSweepStart: read_value = 32'(cfg_q.sweep_start);
-      AddrSweepInterval: read_value = 32'(cfg_q.sweep_interval);
+      AddrJobTimeout:       read_value = cfg_q.job_timeout;
+      AddrRetryBackstop:    read_value = 32'(cfg_q.retry_backstop);
+      AddrSweepStart:       read_value = 32'(cfg_q.sweep_start);
+      AddrSweepInterval:    read_value = 32'(cfg_q.sweep_interval);
       default: begin
         if (address >= AddrClassFirst && address <= AddrClassLast) begin
           layout = 1'b1;
@@ -306,8 +307,8 @@ module mtc_ctrl
   end
 
   // Write data with byte strobes applied
-  logic [31:0] strobe_mask;
-  logic [31:0] write_value;
+  logic [       31:0] strobe_mask;
+  logic [       31:0] write_value;
   logic [IrqBits-1:0] write_ones;
 
   for (genvar byte_index = 0; byte_index < ApbDataW / 8; byte_index++) begin : g_strobe
@@ -343,43 +344,43 @@ module mtc_ctrl
   logic cmd_start;
 
   always_comb begin
-    cfg_d         = cfg_q;
-    irq_enable_d  = irq_enable_q;
-    cmd_page_d    = cmd_page_q;
-    counter_clear = '0;
-    log_pop       = 1'b0;
+    cfg_d              = cfg_q;
+    irq_enable_d       = irq_enable_q;
+    cmd_page_d         = cmd_page_q;
+    counter_clear      = '0;
+    log_pop            = 1'b0;
     log_overflow_clear = 1'b0;
-    cmd_start     = 1'b0;
+    cmd_start          = 1'b0;
     if (write_ok) begin
       case (address)
         AddrCtrl: begin
           cfg_d.enable         = write_value[0];
           cfg_d.migrate_enable = write_value[1];
         end
-        AddrCmdPage: cmd_page_d = write_value[PageW-1:0];
-        AddrCmd: cmd_start = 1'b1;
-        AddrIrqEnable: irq_enable_d = write_value[IrqBits-1:0];
-        AddrLogPop: log_pop = 1'b1;
-        AddrLogOverflow: log_overflow_clear = 1'b1;
-        AddrPageCount: cfg_d.page_count = write_value[PageCountW-1:0];
-        AddrTableBaseLo: cfg_d.table_base[31:0] = {write_value[31:4], 4'd0};
-        AddrTableBaseHi: cfg_d.table_base[NearAddrW-1:32] = write_value[AddrHighW-1:0];
-        AddrFrameBaseLo: cfg_d.frame_base[31:0] = {write_value[31:12], 12'd0};
-        AddrFrameBaseHi: cfg_d.frame_base[NearAddrW-1:32] = write_value[AddrHighW-1:0];
-        AddrFrameCount: cfg_d.frame_count = write_value[FrameCountW-1:0];
-        AddrRingBaseLo: cfg_d.ring_base[31:0] = {write_value[31:6], 6'd0};
-        AddrRingBaseHi: cfg_d.ring_base[NearAddrW-1:32] = write_value[AddrHighW-1:0];
-        AddrBitmapBaseLo: cfg_d.bitmap_base[31:0] = {write_value[31:6], 6'd0};
-        AddrBitmapBaseHi: cfg_d.bitmap_base[NearAddrW-1:32] = write_value[AddrHighW-1:0];
-        AddrLowWatermark: cfg_d.low_watermark = write_value[FrameCountW-1:0];
-        AddrHighWatermark: cfg_d.high_watermark = write_value[FrameCountW-1:0];
-        AddrBwBytes: cfg_d.bw_bytes = write_value;
-        AddrBwBurst: cfg_d.bw_burst = write_value;
+        AddrCmdPage:          cmd_page_d = write_value[PageW-1:0];
+        AddrCmd:              cmd_start = 1'b1;
+        AddrIrqEnable:        irq_enable_d = write_value[IrqBits-1:0];
+        AddrLogPop:           log_pop = 1'b1;
+        AddrLogOverflow:      log_overflow_clear = 1'b1;
+        AddrPageCount:        cfg_d.page_count = write_value[PageCountW-1:0];
+        AddrTableBaseLo:      cfg_d.table_base[31:0] = {write_value[31:4], 4'd0};
+        AddrTableBaseHi:      cfg_d.table_base[NearAddrW-1:32] = write_value[AddrHighW-1:0];
+        AddrFrameBaseLo:      cfg_d.frame_base[31:0] = {write_value[31:12], 12'd0};
+        AddrFrameBaseHi:      cfg_d.frame_base[NearAddrW-1:32] = write_value[AddrHighW-1:0];
+        AddrFrameCount:       cfg_d.frame_count = write_value[FrameCountW-1:0];
+        AddrRingBaseLo:       cfg_d.ring_base[31:0] = {write_value[31:6], 6'd0};
+        AddrRingBaseHi:       cfg_d.ring_base[NearAddrW-1:32] = write_value[AddrHighW-1:0];
+        AddrBitmapBaseLo:     cfg_d.bitmap_base[31:0] = {write_value[31:6], 6'd0};
+        AddrBitmapBaseHi:     cfg_d.bitmap_base[NearAddrW-1:32] = write_value[AddrHighW-1:0];
+        AddrLowWatermark:     cfg_d.low_watermark = write_value[FrameCountW-1:0];
+        AddrHighWatermark:    cfg_d.high_watermark = write_value[FrameCountW-1:0];
+        AddrBwBytes:          cfg_d.bw_bytes = write_value;
+        AddrBwBurst:          cfg_d.bw_burst = write_value;
         AddrWriteWaitTimeout: cfg_d.write_wait_timeout = write_value;
-        AddrJobTimeout: cfg_d.job_timeout = write_value;
-        AddrRetryBackstop: cfg_d.retry_backstop = write_value[15:0];
-        AddrSweepStart: cfg_d.sweep_start = write_value[PageW-1:0];
-        AddrSweepInterval: cfg_d.sweep_interval = write_value[15:0];
+        AddrJobTimeout:       cfg_d.job_timeout = write_value;
+        AddrRetryBackstop:    cfg_d.retry_backstop = write_value[15:0];
+        AddrSweepStart:       cfg_d.sweep_start = write_value[PageW-1:0];
+        AddrSweepInterval:    cfg_d.sweep_interval = write_value[15:0];
         default: begin
           if (address >= AddrClassFirst && address <= AddrClassLast) begin
             if (address[2]) begin
@@ -400,11 +401,11 @@ module mtc_ctrl
   logic               cmd_finish;
 
   always_comb begin
-    irq_set = '0;
+    irq_set                   = '0;
     irq_set[ErrorClasses-1:0] = class_hit;
-    irq_set[IrqLogOverflow] = log_overflow_event;
-    irq_set[IrqCmdDone] = cmd_finish;
-    irq_status_d = irq_status_q;
+    irq_set[IrqLogOverflow]   = log_overflow_event;
+    irq_set[IrqCmdDone]       = cmd_finish;
+    irq_status_d              = irq_status_q;
     if (write_ok && address == AddrIrqStatus) begin
       irq_status_d = irq_status_q & ~write_ones;
     end
@@ -412,8 +413,8 @@ module mtc_ctrl
   end
 
   // Command sequencing
-  logic          meta_retry;
-  logic [15:0]   backoff_start;
+  logic        meta_retry;
+  logic [15:0] backoff_start;
 
   assign meta_retry    = meta_rsp_i.valid && meta_rsp_i.status == MetaStatRetry;
   assign backoff_start = (cfg_q.retry_backstop == '0) ? 16'd1 : cfg_q.retry_backstop;
@@ -446,7 +447,7 @@ module mtc_ctrl
           cmd_finish  = 1'b1;
         end
       end
-      default: cmd_state_d = CmdIdle;
+      default:       cmd_state_d = CmdIdle;
     endcase
   end
 
@@ -455,11 +456,11 @@ module mtc_ctrl
 
   always_comb begin
     case (cmd_op_q)
-      OpQuarantine: meta_op = MetaQuarantine;
-      OpRelease: meta_op = MetaRelease;
-      OpFlush: meta_op = MetaFlush;
+      OpQuarantine:                      meta_op = MetaQuarantine;
+      OpRelease:                         meta_op = MetaRelease;
+      OpFlush:                           meta_op = MetaFlush;
       OpNone, OpInit, OpSave, OpRestore: meta_op = MetaInit;
-      default: meta_op = MetaInit;
+      default:                           meta_op = MetaInit;
     endcase
   end
 
@@ -471,9 +472,9 @@ module mtc_ctrl
   end
 
   assign alloc_cmd_o = '{
-    valid: cmd_state_q == CmdAllocIssue,
-    op: (cmd_op_q == OpRestore) ? AllocCmdRestore : AllocCmdSave
-  };
+          valid: cmd_state_q == CmdAllocIssue,
+          op: (cmd_op_q == OpRestore) ? AllocCmdRestore : AllocCmdSave
+      };
 
   // Registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -561,9 +562,9 @@ module mtc_ctrl
   `MTC_ASSERT(ApbAccessHeld, pready_q |-> psel_i && penable_i, clk_i, rst_ni)
   `MTC_ASSERT_STABLE(MetaReqStable, meta_req_o.valid, meta_req_ready_i, meta_req_o, clk_i, rst_ni)
   `MTC_ASSERT(MetaRspExpected, meta_rsp_i.valid |-> cmd_state_q == CmdMetaWait, clk_i, rst_ni)
-  `MTC_ASSERT(AllocDoneExpected, alloc_cmd_done_i.valid |-> cmd_state_q == CmdAllocWait,
-              clk_i, rst_ni)
-  `MTC_ASSERT(LayoutOnlyWhileDisabled, cfg_q.enable |=> $stable(cfg_q.frame_count)
-                                       && $stable(cfg_q.ring_base)
-                                       && $stable(cfg_q.class_slot_count), clk_i, rst_ni)
+  `MTC_ASSERT(AllocDoneExpected, alloc_cmd_done_i.valid |-> cmd_state_q == CmdAllocWait, clk_i,
+              rst_ni)
+  `MTC_ASSERT(LayoutOnlyWhileDisabled, cfg_q.enable |=> $stable(cfg_q.frame_count) && $stable
+                                       (cfg_q.ring_base) && $stable(cfg_q.class_slot_count), clk_i,
+              rst_ni)
 endmodule

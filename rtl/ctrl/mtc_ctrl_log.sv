@@ -6,21 +6,21 @@
 module mtc_ctrl_log
   import mtc_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  err_report_t [ErrSources-1:0] err_i,
-  input  logic                         pop_i,
-  input  logic                         overflow_clear_i,
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input err_report_t [ErrSources-1:0] err_i,
+    input logic                         pop_i,
+    input logic                         overflow_clear_i,
 
-  output logic                         head_valid_o,
-  output err_code_e                    head_code_o,
-  output err_src_e                     head_source_o,
-  output logic                         head_quarantined_o,
-  output logic [PageW-1:0]             head_page_o,
-  output logic [SyndromeW-1:0]         head_syndrome_o,
-  output logic [LogCountW-1:0]         count_o,
-  output logic [CounterW-1:0]          overflow_o,
-  output logic                         overflow_event_o
+    output logic                      head_valid_o,
+    output err_code_e                 head_code_o,
+    output err_src_e                  head_source_o,
+    output logic                      head_quarantined_o,
+    output logic      [    PageW-1:0] head_page_o,
+    output logic      [SyndromeW-1:0] head_syndrome_o,
+    output logic      [LogCountW-1:0] count_o,
+    output logic      [ CounterW-1:0] overflow_o,
+    output logic                      overflow_event_o
 );
   `include "mtc_assert.svh"
 
@@ -34,18 +34,18 @@ module mtc_ctrl_log
   localparam int unsigned SourceW = $bits(err_src_e);
   localparam int unsigned LogEntryW = CodeW + SourceW + 1 + PageW + SyndromeW;
 
-  logic [PosW-1:0]      head_q;
-  logic [PosW-1:0]      tail_q;
-  logic [LogCountW-1:0] count_q;
-  logic [CounterW-1:0]  overflow_q;
+  logic [      PosW-1:0]            head_q;
+  logic [      PosW-1:0]            tail_q;
+  logic [ LogCountW-1:0]            count_q;
+  logic [  CounterW-1:0]            overflow_q;
 
   // Rank the reports to be logged
   logic [ErrSources-1:0]            logged;
   logic [ErrSources-1:0][RankW-1:0] rank;
   logic [ErrSources-1:0]            accepted;
-  logic [RankW-1:0]                 logged_total;
-  logic [RankW-1:0]                 accepted_total;
-  logic [LogCountW-1:0]             space;
+  logic [     RankW-1:0]            logged_total;
+  logic [     RankW-1:0]            accepted_total;
+  logic [ LogCountW-1:0]            space;
 
   assign space = LogCountW'(ErrLogEntries) - count_q;
 
@@ -62,8 +62,8 @@ module mtc_ctrl_log
   end
 
   // Bank writes
-  logic [Banks-1:0]             bank_write;
-  logic [Banks-1:0][RowW-1:0]   bank_row;
+  logic [Banks-1:0]                bank_write;
+  logic [Banks-1:0][     RowW-1:0] bank_row;
   logic [Banks-1:0][LogEntryW-1:0] bank_data;
 
   always_comb begin
@@ -75,8 +75,8 @@ module mtc_ctrl_log
       position = tail_q + PosW'(rank[source]);
       if (accepted[source]) begin
         bank_write[position[BankW-1:0]] = 1'b1;
-        bank_row[position[BankW-1:0]]   = position[PosW-1:BankW];
-        bank_data[position[BankW-1:0]]  = {
+        bank_row[position[BankW-1:0]] = position[PosW-1:BankW];
+        bank_data[position[BankW-1:0]] = {
           err_i[source].code,
           SourceW'(source),
           err_i[source].quarantined,
@@ -116,7 +116,7 @@ module mtc_ctrl_log
 
   // Overflow count, saturating
   logic [CounterW-1:0] overflow_base;
-  logic [CounterW:0]   overflow_sum;
+  logic [  CounterW:0] overflow_sum;
 
   assign overflow_base = overflow_clear_i ? '0 : overflow_q;
   assign overflow_sum  = {1'b0, overflow_base} + (CounterW + 1)'(logged_total - accepted_total);
@@ -142,6 +142,7 @@ module mtc_ctrl_log
 
   `MTC_ASSERT(LogCountInRange, count_q <= LogCountW'(ErrLogEntries), clk_i, rst_ni)
   `MTC_ASSERT(LogPointersAgree, tail_q == head_q + PosW'(count_q), clk_i, rst_ni)
-  `MTC_ASSERT(LogFullOnlyWhenLost, lost |-> count_q + LogCountW'(accepted_total)
-                                            == LogCountW'(ErrLogEntries), clk_i, rst_ni)
+  `MTC_ASSERT(LogFullOnlyWhenLost,
+              lost |-> count_q + LogCountW'(accepted_total) == LogCountW'(ErrLogEntries), clk_i,
+              rst_ni)
 endmodule

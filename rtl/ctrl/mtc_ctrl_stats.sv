@@ -2,16 +2,16 @@
 module mtc_ctrl_stats
   import mtc_pkg::*;
 #(
-  parameter int unsigned Counters = 18,
-  parameter int unsigned ErrorClasses = 10
+    parameter int unsigned Counters = 18,
+    parameter int unsigned ErrorClasses = 10
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  err_report_t [ErrSources-1:0]      err_i,
-  input  mig_events_t                       events_i,
-  input  logic [Counters-1:0]               clear_i,
-  output logic [Counters-1:0][CounterW-1:0] counters_o,
-  output logic [ErrorClasses-1:0]           class_hit_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  err_report_t [  ErrSources-1:0]               err_i,
+    input  mig_events_t                                  events_i,
+    input  logic        [    Counters-1:0]               clear_i,
+    output logic        [    Counters-1:0][CounterW-1:0] counters_o,
+    output logic        [ErrorClasses-1:0]               class_hit_o
 );
   `include "mtc_assert.svh"
 
@@ -48,9 +48,9 @@ module mtc_ctrl_stats
       ErrCrc: hit[ClassCrc] = 1'b1;
       ErrFmtZeroOffset, ErrFmtOffsetRange, ErrFmtLiteralOver, ErrFmtMatchOver,
       ErrFmtInputOver, ErrFmtEndRule, ErrFmtShort, ErrFmtLengthField:
-        hit[ClassFmt] = 1'b1;
+      hit[ClassFmt] = 1'b1;
       ErrNearSlverr, ErrHostNearSlverr, ErrMetaFillSlverr, ErrMetaWbSlverr:
-        hit[ClassNearSlverr] = 1'b1;
+      hit[ClassNearSlverr] = 1'b1;
       ErrFarSlverr: hit[ClassFarSlverr] = 1'b1;
       ErrAllocDoubleFree, ErrAllocDoubleUse, ErrAllocRange: hit[ClassAlloc] = 1'b1;
       ErrJobTimeout: hit[ClassTimeout] = 1'b1;
@@ -64,7 +64,7 @@ module mtc_ctrl_stats
 
   // Per-class report counts this cycle
   logic [ErrSources-1:0][ErrorClasses-1:0] source_class;
-  logic [Counters-1:0][IncW-1:0]           increment;
+  logic [  Counters-1:0][        IncW-1:0] increment;
 
   for (genvar source = 0; source < ErrSources; source++) begin : g_classify
     assign source_class[source] = err_i[source].valid ? error_class(err_i[source].code) : '0;
@@ -74,8 +74,7 @@ module mtc_ctrl_stats
     increment = '0;
     for (int unsigned class_index = 0; class_index < ErrorClasses; class_index++) begin
       for (int unsigned source = 0; source < ErrSources; source++) begin
-        increment[class_index] = increment[class_index]
-                               + IncW'(source_class[source][class_index]);
+        increment[class_index] = increment[class_index] + IncW'(source_class[source][class_index]);
       end
     end
     increment[CountPromotion]      = IncW'(events_i.promotion);
@@ -100,7 +99,7 @@ module mtc_ctrl_stats
 
   for (genvar index = 0; index < Counters; index++) begin : g_counter
     logic [CounterW-1:0] base;
-    logic [CounterW:0]   sum;
+    logic [  CounterW:0] sum;
 
     assign base = clear_i[index] ? '0 : counter_q[index];
     assign sum  = {1'b0, base} + (CounterW + 1)'(increment[index]);

@@ -416,8 +416,8 @@ module mtc_decomp
 
   `MTC_ASSERT(DoneOncePerStart, (open_jobs_q <= 2'd1) && !(done_o.valid && open_jobs_q == 2'd0),
               clk_i, rst_ni)
-  `MTC_ASSERT_STABLE_OR_WITHDRAWN(StartStable, start_i.valid, start_ready_o, start_i,
-                                 withdraw_i, clk_i, rst_ni)
+  `MTC_ASSERT_STABLE_OR_WITHDRAWN(StartStable, start_i.valid, start_ready_o, start_i, withdraw_i,
+                                  clk_i, rst_ni)
   `MTC_ASSERT(WithdrawWithoutOffer, withdraw_i |-> !start_i.valid, clk_i, rst_ni)
   `MTC_ASSERT_STABLE(LineStable, line_o.valid, line_ready_i, line_o, clk_i, rst_ni)
   `MTC_ASSERT_STABLE(FwdStable, fwd_o.valid, fwd_ready_i, fwd_o, clk_i, rst_ni)

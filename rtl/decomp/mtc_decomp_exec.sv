@@ -69,16 +69,16 @@ module mtc_decomp_exec
   logic                  lit_ready;
 
   assign lit_ready = (32'(lit_ptr_q >> 5) + 32'd2) <= 32'(lit_words_i);
-  assign stall = (32'(op_q) + 32'(BeatOut)) > 32'({lines_q, 6'd0}) + 32'(2 * LineBytes);
-  assign plan = busy_q && !stall && lit_ready;
+  assign stall     = (32'(op_q) + 32'(BeatOut)) > 32'({lines_q, 6'd0}) + 32'(2 * LineBytes);
+  assign plan      = busy_q && !stall && lit_ready;
 
   always_comb begin
-    lit_count = (lit_left_q >= PosW'(BeatOut)) ? BeatCountW'(BeatOut) : BeatCountW'(lit_left_q);
-    room = BeatCountW'(BeatOut) - lit_count;
+    lit_count   = (lit_left_q >= PosW'(BeatOut)) ? BeatCountW'(BeatOut) : BeatCountW'(lit_left_q);
+    room        = BeatCountW'(BeatOut) - lit_count;
     match_count = (match_left_q >= PosW'(room)) ? room : BeatCountW'(match_left_q);
-    used = lit_count + match_count;
-    base = op_q + PosW'(lit_count) - PosW'(offset_q);
-    finish = (lit_left_q == PosW'(lit_count)) && (match_left_q == PosW'(match_count));
+    used        = lit_count + match_count;
+    base        = op_q + PosW'(lit_count) - PosW'(offset_q);
+    finish      = (lit_left_q == PosW'(lit_count)) && (match_left_q == PosW'(match_count));
   end
 
   // Sequences merged behind the current one. Their literals must lie in the
@@ -164,32 +164,32 @@ module mtc_decomp_exec
   always_comb begin
     merge_b = option_b[used];
     if (!finish) begin
-      merge_b.finish = 1'b0;
-      merge_b.lit_count = '0;
+      merge_b.finish      = 1'b0;
+      merge_b.lit_count   = '0;
       merge_b.match_count = '0;
       merge_b.match_start = used;
-      merge_b.stop = used;
+      merge_b.stop        = used;
     end
     merge_b.base = op_q + PosW'(merge_b.match_start) - PosW'(seq_i[0].offset);
 
-    merge_c = option_c[merge_b.stop];
+    merge_c      = option_c[merge_b.stop];
     if (!merge_b.finish) begin
-      merge_c.finish = 1'b0;
-      merge_c.lit_count = '0;
+      merge_c.finish      = 1'b0;
+      merge_c.lit_count   = '0;
       merge_c.match_count = '0;
       merge_c.match_start = merge_b.stop;
-      merge_c.stop = merge_b.stop;
+      merge_c.stop        = merge_b.stop;
     end
     merge_c.base = op_q + PosW'(merge_c.match_start) - PosW'(seq_i[1].offset);
   end
 
-  assign merge_rel = {merge_c.rel, merge_b.rel};
-  assign merge_lit = {merge_c.lit_count, merge_b.lit_count};
-  assign merge_match = {merge_c.match_count, merge_b.match_count};
+  assign merge_rel         = {merge_c.rel, merge_b.rel};
+  assign merge_lit         = {merge_c.lit_count, merge_b.lit_count};
+  assign merge_match       = {merge_c.match_count, merge_b.match_count};
   assign merge_match_start = {merge_c.match_start, merge_b.match_start};
-  assign merge_base = {merge_c.base, merge_b.base};
-  assign merge_finish = {merge_c.finish, merge_b.finish};
-  assign total = merge_c.stop;
+  assign merge_base        = {merge_c.base, merge_b.base};
+  assign merge_finish      = {merge_c.finish, merge_b.finish};
+  assign total             = merge_c.stop;
 
   // Sequences used up this cycle, and the one left as current
   decomp_seq_t rest;
@@ -215,10 +215,10 @@ module mtc_decomp_exec
         rest.lit_len   = seq_i[1].lit_len - PosW'(merge_lit[1]);
         rest.match_len = seq_i[1].match_len - PosW'(merge_match[1]);
       end else begin
-        seq_pop_o = {1'b0, seq_valid_i[0]};
-        rest_valid = seq_valid_i[0];
-        rest.lit_src = seq_i[0].lit_src + StreamLenW'(merge_lit[0]);
-        rest.lit_len = seq_i[0].lit_len - PosW'(merge_lit[0]);
+        seq_pop_o      = {1'b0, seq_valid_i[0]};
+        rest_valid     = seq_valid_i[0];
+        rest.lit_src   = seq_i[0].lit_src + StreamLenW'(merge_lit[0]);
+        rest.lit_len   = seq_i[0].lit_len - PosW'(merge_lit[0]);
         rest.match_len = seq_i[0].match_len - PosW'(merge_match[0]);
       end
     end
@@ -226,30 +226,30 @@ module mtc_decomp_exec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= 1'b0;
-      lit_ptr_q <= '0;
-      lit_left_q <= '0;
-      offset_q <= '0;
+      busy_q       <= 1'b0;
+      lit_ptr_q    <= '0;
+      lit_left_q   <= '0;
+      offset_q     <= '0;
       match_left_q <= '0;
-      op_q <= '0;
+      op_q         <= '0;
     end else if (start_i || stop_i) begin
-      busy_q <= 1'b0;
-      lit_ptr_q <= '0;
-      lit_left_q <= '0;
-      offset_q <= '0;
+      busy_q       <= 1'b0;
+      lit_ptr_q    <= '0;
+      lit_left_q   <= '0;
+      offset_q     <= '0;
       match_left_q <= '0;
-      op_q <= '0;
+      op_q         <= '0;
     end else if (!busy_q || (plan && finish)) begin
       if (plan) op_q <= op_q + PosW'(total);
-      busy_q <= rest_valid;
-      lit_ptr_q <= rest.lit_src;
-      lit_left_q <= rest.lit_len;
-      offset_q <= rest.offset;
+      busy_q       <= rest_valid;
+      lit_ptr_q    <= rest.lit_src;
+      lit_left_q   <= rest.lit_len;
+      offset_q     <= rest.offset;
       match_left_q <= rest.match_len;
     end else if (plan) begin
-      op_q <= op_q + PosW'(lit_count) + PosW'(match_count);
-      lit_ptr_q <= lit_ptr_q + StreamLenW'(lit_count);
-      lit_left_q <= lit_left_q - PosW'(lit_count);
+      op_q         <= op_q + PosW'(lit_count) + PosW'(match_count);
+      lit_ptr_q    <= lit_ptr_q + StreamLenW'(lit_count);
+      lit_left_q   <= lit_left_q - PosW'(lit_count);
       match_left_q <= match_left_q - PosW'(match_count);
     end
   end
@@ -260,19 +260,19 @@ module mtc_decomp_exec
   logic       [Ports-1:0][   PosW-1:0] plan_base;
   logic       [Ports-1:0][OffsetW-1:0] span_offset;
 
-  assign span_offset = {seq_i[1].offset, seq_i[0].offset, offset_q};
-  assign span[0].lit_start = '0;
+  assign span_offset         = {seq_i[1].offset, seq_i[0].offset, offset_q};
+  assign span[0].lit_start   = '0;
   assign span[0].match_start = lit_count;
-  assign span[0].stop = used;
-  assign span[0].lit_index = LitIdxW'(lit_ptr_q[4:0]);
-  assign span[1].lit_start = used;
+  assign span[0].stop        = used;
+  assign span[0].lit_index   = LitIdxW'(lit_ptr_q[4:0]);
+  assign span[1].lit_start   = used;
   assign span[1].match_start = merge_b.match_start;
-  assign span[1].stop = merge_b.stop;
-  assign span[1].lit_index = LitIdxW'(merge_b.rel);
-  assign span[2].lit_start = merge_b.stop;
+  assign span[1].stop        = merge_b.stop;
+  assign span[1].lit_index   = LitIdxW'(merge_b.rel);
+  assign span[2].lit_start   = merge_b.stop;
   assign span[2].match_start = merge_c.match_start;
-  assign span[2].stop = merge_c.stop;
-  assign span[2].lit_index = LitIdxW'(merge_c.rel);
+  assign span[2].stop        = merge_c.stop;
+  assign span[2].lit_index   = LitIdxW'(merge_c.rel);
 
   for (genvar port = 0; port < Ports; port++) begin : g_span
     assign span[port].reach = (span_offset[port] >= OffsetW'(BeatOut))

@@ -102,15 +102,15 @@ module mtc_decomp_parser
 
   // Window fill
   logic [WindowBytes-1:0][7:0] window_q;
-  logic [WordW-1:0] ready_q;
-  logic [WordW-1:0] fetch_q;
-  logic             back_valid_q;
-  logic [WordW-1:0] back_word_q;
-  logic [WordW-1:0] base_word;
-  logic [WordW-1:0] ready_eff;
-  logic [WordW-1:0] fetch_eff;
-  logic             fetch_go;
-  logic             fetch_on;
+  logic [      WordW-1:0]      ready_q;
+  logic [      WordW-1:0]      fetch_q;
+  logic                        back_valid_q;
+  logic [      WordW-1:0]      back_word_q;
+  logic [      WordW-1:0]      base_word;
+  logic [      WordW-1:0]      ready_eff;
+  logic [      WordW-1:0]      fetch_eff;
+  logic                        fetch_go;
+  logic                        fetch_on;
 
   assign fetch_on = (state_q != ParseIdle) && (state_q != ParseDone) && (state_q != ParseError);
   assign base_word = ip_q[PosW-1:5];
@@ -158,9 +158,9 @@ module mtc_decomp_parser
   // than ready_eff, as the two differ only below the read position.
   logic [WindowBytes-1:0][7:0] turned;
   logic                        turned_unused;
-  logic [         PosW-1:0]      fill_end;
-  logic [           PosW:0]      fill_room;
-  logic [           PosW:0]      rem;
+  logic [       PosW-1:0]      fill_end;
+  logic [         PosW:0]      fill_room;
+  logic [         PosW:0]      rem;
   logic                        rem_ok;
   logic [  PeekBytes-1:0][7:0] peek;
   logic [  PeekBytes-1:0]      peek_avail;
@@ -173,10 +173,10 @@ module mtc_decomp_parser
   end
 
   assign turned_unused = ^turned[WindowBytes-1:PeekBytes];
-  assign fill_end  = ({ready_q, 5'd0} < length_q) ? {ready_q, 5'd0} : length_q;
-  assign fill_room = {1'b0, fill_end} - {1'b0, ip_q};
-  assign rem       = {1'b0, length_q} - {1'b0, ip_q};
-  assign rem_ok    = !rem[PosW];
+  assign fill_end      = ({ready_q, 5'd0} < length_q) ? {ready_q, 5'd0} : length_q;
+  assign fill_room     = {1'b0, fill_end} - {1'b0, ip_q};
+  assign rem           = {1'b0, length_q} - {1'b0, ip_q};
+  assign rem_ok        = !rem[PosW];
 
   for (genvar k = 0; k < PeekBytes; k++) begin : g_peek
     assign peek[k]       = turned[k];
@@ -221,9 +221,9 @@ module mtc_decomp_parser
       after_offset       = {peek[1], peek[0]};
       after_offset_avail = peek_avail[1];
     end
-    after_past        = !rem_ok || (rem[PosW-1:0] < PosW'(after_rel));
-    after_end         = rem_ok && (rem[PosW-1:0] == PosW'(after_rel));
-    after_tight       = !rem_ok || (rem[PosW-1:0] < PosW'(after_rel) + PosW'(8));
+    after_past = !rem_ok || (rem[PosW-1:0] < PosW'(after_rel));
+    after_end = rem_ok && (rem[PosW-1:0] == PosW'(after_rel));
+    after_tight = !rem_ok || (rem[PosW-1:0] < PosW'(after_rel) + PosW'(8));
     after_match_start = op_q + after_lit;
     after_match_end   = (PosW + 2)'(after_match_start) + (PosW + 2)'(match_nibble) + (PosW + 2)'(MinMatch);
   end
@@ -256,21 +256,21 @@ module mtc_decomp_parser
     for (int k = ExtBytes - 1; k >= 0; k--) begin
       if (!(ext_ok[k] && peek[k] == 8'hFF)) ext_run = ExtCountW'(k);
     end
-    ext_end_byte = peek[ext_run[ExtCountW-2:0]];
-    ext_end_ok = (ext_run != ExtCountW'(ExtBytes)) && ext_ok[ext_run[ExtCountW-2:0]];
+    ext_end_byte  = peek[ext_run[ExtCountW-2:0]];
+    ext_end_ok    = (ext_run != ExtCountW'(ExtBytes)) && ext_ok[ext_run[ExtCountW-2:0]];
     ext_end_legal = (ext_run == ExtCountW'(ExtBytes)) || ext_legal[ext_run[ExtCountW-2:0]];
-    ext_sum = (PosW + 2)'({ext_run, 8'd0}) - (PosW + 2)'(ext_run);
+    ext_sum       = (PosW + 2)'({ext_run, 8'd0}) - (PosW + 2)'(ext_run);
   end
 
   // A length extension of a single byte is taken in the cycle that finds it:
   // the literal one in the token cycle and the match one with its offset.
   // Longer runs go through the extension states.
-  logic                 lit_ext_fast;
-  logic [     PosW-1:0] lit_ext_len;
-  logic [          5:0] match_ext_at;
-  logic [          7:0] match_ext_byte;
-  logic                 match_ext_fast;
-  logic [     PosW+1:0] match_ext_end;
+  logic            lit_ext_fast;
+  logic [PosW-1:0] lit_ext_len;
+  logic [     5:0] match_ext_at;
+  logic [     7:0] match_ext_byte;
+  logic            match_ext_fast;
+  logic [PosW+1:0] match_ext_end;
 
   assign lit_ext_fast = peek_avail[1] && (peek[1] != 8'hFF) && rem_ok && (rem[PosW-1:0] >= PosW'(17));
   assign lit_ext_len = PosW'(15) + PosW'(peek[1]);
@@ -290,7 +290,7 @@ module mtc_decomp_parser
     logic [PosW-1:0] ip_next;
     logic [PosW-1:0] match_start;
     logic [PosW+1:0] match_end;
-    logic [     7:0] gain;
+    logic [7:0]      gain;
   } lane_t;
 
   // Output positions are summed as small gains over op_q, and stream
@@ -300,11 +300,11 @@ module mtc_decomp_parser
       input logic open, input logic space, input logic [5:0] at, input logic [PosW-1:0] op,
       input logic [7:0] gain, input logic [PeekBytes-1:0][7:0] bytes,
       input logic [PeekBytes-1:0] avail, input logic [PosW-1:0] ip, input logic [PosW:0] room);
-    lane_t            lane;
-    logic  [     3:0] lit;
-    logic  [     3:0] match;
-    logic  [     5:0] offset_at;
-    logic  [     7:0] start_gain;
+    lane_t       lane;
+    logic  [3:0] lit;
+    logic  [3:0] match;
+    logic  [5:0] offset_at;
+    logic  [7:0] start_gain;
 
     lit = bytes[at][7:4];
     match = bytes[at][3:0];
@@ -360,36 +360,28 @@ module mtc_decomp_parser
       1'b1, lane_free >= SeqFreeW'(2), at_b, op_q, gain_a, peek, peek_avail, ip_q, rem
   );
   assign lane_c = lane_eval(
-      lane_b.ok,
-      lane_free >= SeqFreeW'(3),
-      at_c,
-      op_q,
-      lane_b.gain,
-      peek,
-      peek_avail,
-      ip_q,
-      rem
+      lane_b.ok, lane_free >= SeqFreeW'(3), at_c, op_q, lane_b.gain, peek, peek_avail, ip_q, rem
   );
 
   // Next state
-  logic emit;
-  logic emit_last;
+  logic       emit;
+  logic       emit_last;
   logic [1:0] emit_extra;
 
   always_comb begin
-    state_d       = state_q;
-    ip_d          = ip_q;
-    op_d          = op_q;
-    lit_d         = lit_q;
-    lit_src_d     = lit_src_q;
-    token_d       = token_q;
-    match_len_d   = match_len_q;
-    offset_d      = offset_q;
-    match_end_d   = match_end_q;
-    err_d         = err_q;
-    emit          = 1'b0;
-    emit_last     = 1'b0;
-    first         = '0;
+    state_d     = state_q;
+    ip_d        = ip_q;
+    op_d        = op_q;
+    lit_d       = lit_q;
+    lit_src_d   = lit_src_q;
+    token_d     = token_q;
+    match_len_d = match_len_q;
+    offset_d    = offset_q;
+    match_end_d = match_end_q;
+    err_d       = err_q;
+    emit        = 1'b0;
+    emit_last   = 1'b0;
+    first       = '0;
 
     unique case (state_q)
       ParseIdle, ParseDone, ParseError: begin
@@ -427,9 +419,9 @@ module mtc_decomp_parser
 
       ParseLitExt: begin
         if (ext_end_ok) begin
-          lit_d = lit_q + PosW'(ext_sum) + PosW'(ext_end_byte);
+          lit_d     = lit_q + PosW'(ext_sum) + PosW'(ext_end_byte);
           lit_src_d = ip_q + PosW'(ext_run) + PosW'(1);
-          ip_d = ip_lit_next + PosW'({ext_run, ext_end_byte});
+          ip_d      = ip_lit_next + PosW'({ext_run, ext_end_byte});
           if ((PosW+2)'(op_q) + (PosW+2)'(lit_q) + ext_sum + (PosW+2)'(ext_end_byte)
               > (PosW+2)'(PageEnd)) begin
             state_d = ParseError;
@@ -479,7 +471,7 @@ module mtc_decomp_parser
         end else begin
           match_end_d = match_end_q + ext_sum;
           match_len_d = match_len_q + PosW'(ext_sum);
-          ip_d = ip_q + PosW'(ext_run);
+          ip_d        = ip_q + PosW'(ext_run);
           if (ext_run != '0 && match_end_d > (PosW + 2)'(PageEnd)) begin
             state_d = ParseError;
             err_d   = ErrFmtMatchOver;
@@ -564,13 +556,13 @@ module mtc_decomp_parser
           first.match_len = PosW'(match_nibble) + PosW'(MinMatch) + PosW'(match_ext_byte);
         end
       end else if (match_nibble == 4'hF) begin
-        state_d       = ParseMatchExt;
-        ip_d          = after_pos + PosW'(2);
-        lit_d         = after_lit;
-        lit_src_d     = after_lit_src;
-        match_len_d   = PosW'(match_nibble) + PosW'(MinMatch);
-        offset_d      = after_offset;
-        match_end_d   = after_match_end;
+        state_d     = ParseMatchExt;
+        ip_d        = after_pos + PosW'(2);
+        lit_d       = after_lit;
+        lit_src_d   = after_lit_src;
+        match_len_d = PosW'(match_nibble) + PosW'(MinMatch);
+        offset_d    = after_offset;
+        match_end_d = after_match_end;
       end else if (after_match_end > (PosW + 2)'(PageEnd)) begin
         state_d = ParseError;
         err_d   = ErrFmtMatchOver;
@@ -584,10 +576,10 @@ module mtc_decomp_parser
         op_d            = PosW'(after_match_end);
         first.match_len = PosW'(match_nibble) + PosW'(MinMatch);
       end else begin
-        state_d = ParseLitEnd;
-        ip_d    = after_pos;
-        lit_d   = after_lit;
-        lit_src_d   = after_lit_src;
+        state_d   = ParseLitEnd;
+        ip_d      = after_pos;
+        lit_d     = after_lit;
+        lit_src_d = after_lit_src;
       end
     end
 
@@ -608,9 +600,9 @@ module mtc_decomp_parser
                                                                               : ParseToken;
       err_d   = (start_length == '0 || start_length > PosW'(StreamMaxBytes)) ? ErrFmtLengthField
                                                                               : ErrNone;
-      ip_d    = '0;
-      op_d    = '0;
-      emit    = 1'b0;
+      ip_d = '0;
+      op_d = '0;
+      emit = 1'b0;
     end else if (stop_i) begin
       state_d = ParseIdle;
       emit    = 1'b0;
@@ -619,27 +611,27 @@ module mtc_decomp_parser
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= ParseIdle;
-      ip_q          <= '0;
-      op_q          <= '0;
-      lit_q         <= '0;
-      lit_src_q     <= '0;
-      token_q       <= '0;
-      match_len_q   <= '0;
-      offset_q      <= '0;
-      match_end_q   <= '0;
-      err_q         <= ErrNone;
+      state_q     <= ParseIdle;
+      ip_q        <= '0;
+      op_q        <= '0;
+      lit_q       <= '0;
+      lit_src_q   <= '0;
+      token_q     <= '0;
+      match_len_q <= '0;
+      offset_q    <= '0;
+      match_end_q <= '0;
+      err_q       <= ErrNone;
     end else begin
-      state_q       <= state_d;
-      ip_q          <= ip_d;
-      op_q          <= op_d;
-      lit_q         <= lit_d;
-      lit_src_q     <= lit_src_d;
-      token_q       <= token_d;
-      match_len_q   <= match_len_d;
-      offset_q      <= offset_d;
-      match_end_q   <= match_end_d;
-      err_q         <= err_d;
+      state_q     <= state_d;
+      ip_q        <= ip_d;
+      op_q        <= op_d;
+      lit_q       <= lit_d;
+      lit_src_q   <= lit_src_d;
+      token_q     <= token_d;
+      match_len_q <= match_len_d;
+      offset_q    <= offset_d;
+      match_end_q <= match_end_d;
+      err_q       <= err_d;
     end
   end
 
@@ -656,8 +648,8 @@ module mtc_decomp_parser
   logic        [1:0]           check_pass;
 
   always_comb begin
-    code_b = lane_check(check_start_q[1], check_seq_q[1].offset, check_end_q[1]);
-    code_c = lane_check(check_start_q[2], check_seq_q[2].offset, check_end_q[2]);
+    code_b     = lane_check(check_start_q[1], check_seq_q[1].offset, check_end_q[1]);
+    code_c     = lane_check(check_start_q[2], check_seq_q[2].offset, check_end_q[2]);
     check_pass = check_count_q;
     if (check_count_q == 2'd3 && code_c != ErrNone) check_pass = 2'd2;
     if (check_count_q >= 2'd2 && code_b != ErrNone) check_pass = 2'd1;

@@ -52,8 +52,8 @@ module mtc_decomp_stream
   // A one in data bit i, from a zero state, leaves the polynomial shifted by
   // the zero bits after it
   function automatic beat_map_t build_beat_map();
-    beat_map_t       map;
-    logic [CrcW-1:0] column;
+    beat_map_t            map;
+    logic      [CrcW-1:0] column;
     column = Poly;
     for (int i = BeatBits - 1; i >= 0; i--) begin
       for (int j = 0; j < CrcW; j++) map[j][i] = column[j];
@@ -63,8 +63,8 @@ module mtc_decomp_stream
   endfunction
 
   function automatic shift_map_t build_shift_map();
-    shift_map_t      map;
-    logic [CrcW-1:0] column;
+    shift_map_t            map;
+    logic       [CrcW-1:0] column;
     for (int i = 0; i < CrcW; i++) begin
       column = CrcW'(1) << i;
       for (int k = 0; k < BeatBits; k++) column = zero_step(column);
@@ -123,7 +123,7 @@ module mtc_decomp_stream
   // Each buffer has a power-of-two region, so its unused top words are never
   // shared with the other buffer
   assign parse_raddr    = {parse_buffer_i, parse_word_i};
-  assign lit_half_even  = lit_word_i[StreamBeatW-1:1] + (StreamBeatW-1)'(lit_word_i[0]);
+  assign lit_half_even  = lit_word_i[StreamBeatW-1:1] + (StreamBeatW - 1)'(lit_word_i[0]);
   assign lit_raddr_even = {lit_buffer_i, lit_half_even};
   assign lit_raddr_odd  = {lit_buffer_i, lit_word_i[StreamBeatW-1:1]};
 

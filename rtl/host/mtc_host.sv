@@ -6,45 +6,45 @@
 module mtc_host
   import mtc_pkg::*;
 (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  logic         rst_early_ni,
-  input  mtc_cfg_t     cfg_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input logic     rst_early_ni,
+    input mtc_cfg_t cfg_i,
 
-  // host AXI4 slave
-  input  logic         ar_valid_i,
-  input  host_ax_t     ar_i,
-  output logic         ar_ready_o,
-  input  logic         aw_valid_i,
-  input  host_ax_t     aw_i,
-  output logic         aw_ready_o,
-  input  logic         w_valid_i,
-  input  host_w_t      w_i,
-  output logic         w_ready_o,
-  output logic         r_valid_o,
-  output host_r_t      r_o,
-  input  logic         r_ready_i,
-  output logic         b_valid_o,
-  output host_b_t      b_o,
-  input  logic         b_ready_i,
+    // host AXI4 slave
+    input  logic     ar_valid_i,
+    input  host_ax_t ar_i,
+    output logic     ar_ready_o,
+    input  logic     aw_valid_i,
+    input  host_ax_t aw_i,
+    output logic     aw_ready_o,
+    input  logic     w_valid_i,
+    input  host_w_t  w_i,
+    output logic     w_ready_o,
+    output logic     r_valid_o,
+    output host_r_t  r_o,
+    input  logic     r_ready_i,
+    output logic     b_valid_o,
+    output host_b_t  b_o,
+    input  logic     b_ready_i,
 
-  // metadata lookups
-  output meta_req_t    meta_req_o,
-  input  logic         meta_req_ready_i,
-  input  meta_rsp_t    meta_rsp_i,
-  input  meta_wake_t   meta_wake_i,
+    // metadata lookups
+    output meta_req_t  meta_req_o,
+    input  logic       meta_req_ready_i,
+    input  meta_rsp_t  meta_rsp_i,
+    input  meta_wake_t meta_wake_i,
 
-  // lines forwarded by demand jobs
-  input  fwd_line_t    fwd_i,
+    // lines forwarded by demand jobs
+    input fwd_line_t fwd_i,
 
-  // drain queries of the delayed free path and the demotion write drain
-  input  drain_query_t drain_query_i,
-  output logic         drain_busy_o,
+    // drain queries of the delayed free path and the demotion write drain
+    input  drain_query_t drain_query_i,
+    output logic         drain_busy_o,
 
-  output near_req_t    near_req_o,
-  input  near_rsp_t    near_rsp_i,
+    output near_req_t near_req_o,
+    input  near_rsp_t near_rsp_i,
 
-  output err_report_t  err_o
+    output err_report_t err_o
 );
   `include "mtc_assert.svh"
 
@@ -65,199 +65,199 @@ module mtc_host
     else active_q <= 1'b1;
   end
 
-  assign active = active_q;
-  assign r_valid_o = active && r_valid;
-  assign b_valid_o = active && b_valid;
+  assign active              = active_q;
+  assign r_valid_o           = active && r_valid;
+  assign b_valid_o           = active && b_valid;
   assign near_req_o.ar_valid = active && near_ar_valid;
   assign near_req_o.aw_valid = active && near_aw_valid;
-  assign near_req_o.w_valid = active && near_w_valid;
+  assign near_req_o.w_valid  = active && near_w_valid;
 
   // Read side
-  logic [ReadTrackers-1:0]              rd_hazard;
-  logic [ReadTrackers-1:0][PageW-1:0]   rd_page;
-  logic [ReadTrackers-1:0][LineW-1:0]   rd_first;
-  logic [ReadTrackers-1:0][LineW-1:0]   rd_last;
-  logic [ReadTrackers-1:0]              rd_done;
-  logic [ReadTrackers-1:0]              rd_xlat;
-  logic [ReadTrackers-1:0][FrameW-1:0]  rd_frame;
-  logic                                 rd_alloc;
-  logic [ReadTagW-1:0]                  rd_alloc_tag;
-  logic [PageW-1:0]                     rd_alloc_page;
-  logic [LineW-1:0]                     rd_alloc_first;
-  logic [LineW-1:0]                     rd_alloc_last;
-  logic                                 rd_new;
-  logic [ReadTagW-1:0]                  rd_new_tag;
-  logic [PageW-1:0]                     rd_new_page;
-  logic [LineW-1:0]                     rd_new_first;
-  logic [LineW-1:0]                     rd_new_last;
-  logic                                 rd_pending_valid;
-  logic [ReadTagW-1:0]                  rd_pending_tag;
-  logic                                 rd_issue;
-  meta_rsp_t                            rd_rsp;
-  logic                                 rd_err;
-  logic [PageW-1:0]                     rd_err_page;
+  logic      [ ReadTrackers-1:0]             rd_hazard;
+  logic      [ ReadTrackers-1:0][ PageW-1:0] rd_page;
+  logic      [ ReadTrackers-1:0][ LineW-1:0] rd_first;
+  logic      [ ReadTrackers-1:0][ LineW-1:0] rd_last;
+  logic      [ ReadTrackers-1:0]             rd_done;
+  logic      [ ReadTrackers-1:0]             rd_xlat;
+  logic      [ ReadTrackers-1:0][FrameW-1:0] rd_frame;
+  logic                                      rd_alloc;
+  logic      [     ReadTagW-1:0]             rd_alloc_tag;
+  logic      [        PageW-1:0]             rd_alloc_page;
+  logic      [        LineW-1:0]             rd_alloc_first;
+  logic      [        LineW-1:0]             rd_alloc_last;
+  logic                                      rd_new;
+  logic      [     ReadTagW-1:0]             rd_new_tag;
+  logic      [        PageW-1:0]             rd_new_page;
+  logic      [        LineW-1:0]             rd_new_first;
+  logic      [        LineW-1:0]             rd_new_last;
+  logic                                      rd_pending_valid;
+  logic      [     ReadTagW-1:0]             rd_pending_tag;
+  logic                                      rd_issue;
+  meta_rsp_t                                 rd_rsp;
+  logic                                      rd_err;
+  logic      [        PageW-1:0]             rd_err_page;
 
   // Write side
-  logic [WriteTrackers-1:0]             wr_hazard;
-  logic [WriteTrackers-1:0][PageW-1:0]  wr_page;
-  logic [WriteTrackers-1:0][LineW-1:0]  wr_first;
-  logic [WriteTrackers-1:0][LineW-1:0]  wr_last;
-  logic [WriteTrackers-1:0]             wr_done;
-  logic [WriteTrackers-1:0]             wr_xlat;
-  logic [WriteTrackers-1:0][FrameW-1:0] wr_frame;
-  logic                                 wr_alloc;
-  logic [WriteTagW-1:0]                 wr_alloc_tag;
-  logic [PageW-1:0]                     wr_alloc_page;
-  logic [LineW-1:0]                     wr_alloc_first;
-  logic [LineW-1:0]                     wr_alloc_last;
-  logic                                 wr_new;
-  logic [WriteTagW-1:0]                 wr_new_tag;
-  logic [PageW-1:0]                     wr_new_page;
-  logic [LineW-1:0]                     wr_new_first;
-  logic [LineW-1:0]                     wr_new_last;
-  logic [WriteTrackers-1:0]             wr_pending;
-  logic                                 wr_issue;
-  meta_rsp_t                            wr_rsp;
-  logic                                 wr_err_slverr;
-  logic                                 wr_err_capacity;
-  logic [PageW-1:0]                     wr_err_slverr_page;
-  logic [PageW-1:0]                     wr_err_capacity_page;
+  logic      [WriteTrackers-1:0]             wr_hazard;
+  logic      [WriteTrackers-1:0][ PageW-1:0] wr_page;
+  logic      [WriteTrackers-1:0][ LineW-1:0] wr_first;
+  logic      [WriteTrackers-1:0][ LineW-1:0] wr_last;
+  logic      [WriteTrackers-1:0]             wr_done;
+  logic      [WriteTrackers-1:0]             wr_xlat;
+  logic      [WriteTrackers-1:0][FrameW-1:0] wr_frame;
+  logic                                      wr_alloc;
+  logic      [    WriteTagW-1:0]             wr_alloc_tag;
+  logic      [        PageW-1:0]             wr_alloc_page;
+  logic      [        LineW-1:0]             wr_alloc_first;
+  logic      [        LineW-1:0]             wr_alloc_last;
+  logic                                      wr_new;
+  logic      [    WriteTagW-1:0]             wr_new_tag;
+  logic      [        PageW-1:0]             wr_new_page;
+  logic      [        LineW-1:0]             wr_new_first;
+  logic      [        LineW-1:0]             wr_new_last;
+  logic      [WriteTrackers-1:0]             wr_pending;
+  logic                                      wr_issue;
+  meta_rsp_t                                 wr_rsp;
+  logic                                      wr_err_slverr;
+  logic                                      wr_err_capacity;
+  logic      [        PageW-1:0]             wr_err_slverr_page;
+  logic      [        PageW-1:0]             wr_err_capacity_page;
 
-  logic tick;
-  logic rd_hold;
-  logic rd_stage_valid;
-  logic wr_hold;
-  logic wr_stage_valid;
-  logic wr_alloc_any;
-  logic read_older_q;
-  logic [MetaTagW-2:0] issue_tag;
+  logic                                      tick;
+  logic                                      rd_hold;
+  logic                                      rd_stage_valid;
+  logic                                      wr_hold;
+  logic                                      wr_stage_valid;
+  logic                                      wr_alloc_any;
+  logic                                      read_older_q;
+  logic      [     MetaTagW-2:0]             issue_tag;
 
   always_comb begin
-    rd_rsp = meta_rsp_i;
+    rd_rsp       = meta_rsp_i;
     rd_rsp.valid = meta_rsp_i.valid && !meta_rsp_i.tag[MetaTagW-1];
-    wr_rsp = meta_rsp_i;
+    wr_rsp       = meta_rsp_i;
     wr_rsp.valid = meta_rsp_i.valid && meta_rsp_i.tag[MetaTagW-1];
   end
 
   mtc_host_read u_read (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cfg_i           (cfg_i),
-    .active_i        (active),
-    .hold_i          (rd_hold),
-    .stage_valid_o   (rd_stage_valid),
-    .ar_valid_i      (ar_valid_i),
-    .ar_i            (ar_i),
-    .ar_ready_o      (ar_ready_o),
-    .r_valid_o       (r_valid),
-    .r_o             (r_o),
-    .r_ready_i       (r_ready_i),
-    .wr_hazard_i     (wr_hazard),
-    .wr_page_i       (wr_page),
-    .wr_first_i      (wr_first),
-    .wr_last_i       (wr_last),
-    .wr_done_i       (wr_done),
-    .wr_alloc_i      (wr_alloc),
-    .wr_alloc_tag_i  (wr_alloc_tag),
-    .wr_alloc_page_i (wr_alloc_page),
-    .wr_alloc_first_i(wr_alloc_first),
-    .wr_alloc_last_i (wr_alloc_last),
-    .hazard_o        (rd_hazard),
-    .page_o          (rd_page),
-    .first_o         (rd_first),
-    .last_o          (rd_last),
-    .done_o          (rd_done),
-    .xlat_o          (rd_xlat),
-    .frame_o         (rd_frame),
-    .alloc_o         (rd_alloc),
-    .alloc_tag_o     (rd_alloc_tag),
-    .alloc_page_o    (rd_alloc_page),
-    .alloc_first_o   (rd_alloc_first),
-    .alloc_last_o    (rd_alloc_last),
-    .new_lookup_o    (rd_new),
-    .new_tag_o       (rd_new_tag),
-    .new_page_o      (rd_new_page),
-    .new_first_o     (rd_new_first),
-    .new_last_o      (rd_new_last),
-    .pending_valid_o (rd_pending_valid),
-    .pending_tag_o   (rd_pending_tag),
-    .issue_i         (rd_issue),
-    .issue_tag_i     (issue_tag[ReadTagW-1:0]),
-    .meta_rsp_i      (rd_rsp),
-    .meta_wake_i     (meta_wake_i),
-    .tick_i          (tick),
-    .fwd_i           (fwd_i),
-    .near_ar_valid_o (near_ar_valid),
-    .near_ar_o       (near_req_o.ar),
-    .near_ar_ready_i (near_rsp_i.ar_ready),
-    .near_r_valid_i  (near_rsp_i.r_valid && active),
-    .near_r_i        (near_rsp_i.r),
-    .err_o           (rd_err),
-    .err_page_o      (rd_err_page)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .active_i        (active),
+      .hold_i          (rd_hold),
+      .stage_valid_o   (rd_stage_valid),
+      .ar_valid_i      (ar_valid_i),
+      .ar_i            (ar_i),
+      .ar_ready_o      (ar_ready_o),
+      .r_valid_o       (r_valid),
+      .r_o             (r_o),
+      .r_ready_i       (r_ready_i),
+      .wr_hazard_i     (wr_hazard),
+      .wr_page_i       (wr_page),
+      .wr_first_i      (wr_first),
+      .wr_last_i       (wr_last),
+      .wr_done_i       (wr_done),
+      .wr_alloc_i      (wr_alloc),
+      .wr_alloc_tag_i  (wr_alloc_tag),
+      .wr_alloc_page_i (wr_alloc_page),
+      .wr_alloc_first_i(wr_alloc_first),
+      .wr_alloc_last_i (wr_alloc_last),
+      .hazard_o        (rd_hazard),
+      .page_o          (rd_page),
+      .first_o         (rd_first),
+      .last_o          (rd_last),
+      .done_o          (rd_done),
+      .xlat_o          (rd_xlat),
+      .frame_o         (rd_frame),
+      .alloc_o         (rd_alloc),
+      .alloc_tag_o     (rd_alloc_tag),
+      .alloc_page_o    (rd_alloc_page),
+      .alloc_first_o   (rd_alloc_first),
+      .alloc_last_o    (rd_alloc_last),
+      .new_lookup_o    (rd_new),
+      .new_tag_o       (rd_new_tag),
+      .new_page_o      (rd_new_page),
+      .new_first_o     (rd_new_first),
+      .new_last_o      (rd_new_last),
+      .pending_valid_o (rd_pending_valid),
+      .pending_tag_o   (rd_pending_tag),
+      .issue_i         (rd_issue),
+      .issue_tag_i     (issue_tag[ReadTagW-1:0]),
+      .meta_rsp_i      (rd_rsp),
+      .meta_wake_i     (meta_wake_i),
+      .tick_i          (tick),
+      .fwd_i           (fwd_i),
+      .near_ar_valid_o (near_ar_valid),
+      .near_ar_o       (near_req_o.ar),
+      .near_ar_ready_i (near_rsp_i.ar_ready),
+      .near_r_valid_i  (near_rsp_i.r_valid && active),
+      .near_r_i        (near_rsp_i.r),
+      .err_o           (rd_err),
+      .err_page_o      (rd_err_page)
   );
 
   mtc_host_write u_write (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .cfg_i              (cfg_i),
-    .active_i           (active),
-    .hold_i             (wr_hold),
-    .stage_valid_o      (wr_stage_valid),
-    .aw_valid_i         (aw_valid_i),
-    .aw_i               (aw_i),
-    .aw_ready_o         (aw_ready_o),
-    .w_valid_i          (w_valid_i),
-    .w_i                (w_i),
-    .w_ready_o          (w_ready_o),
-    .b_valid_o          (b_valid),
-    .b_o                (b_o),
-    .b_ready_i          (b_ready_i),
-    .rd_hazard_i        (rd_hazard),
-    .rd_page_i          (rd_page),
-    .rd_first_i         (rd_first),
-    .rd_last_i          (rd_last),
-    .rd_done_i          (rd_done),
-    .rd_alloc_i         (rd_alloc),
-    .rd_alloc_tag_i     (rd_alloc_tag),
-    .rd_alloc_page_i    (rd_alloc_page),
-    .rd_alloc_first_i   (rd_alloc_first),
-    .rd_alloc_last_i    (rd_alloc_last),
-    .hazard_o           (wr_hazard),
-    .page_o             (wr_page),
-    .first_o            (wr_first),
-    .last_o             (wr_last),
-    .done_o             (wr_done),
-    .xlat_o             (wr_xlat),
-    .frame_o            (wr_frame),
-    .alloc_any_o        (wr_alloc_any),
-    .alloc_o            (wr_alloc),
-    .alloc_tag_o        (wr_alloc_tag),
-    .alloc_page_o       (wr_alloc_page),
-    .alloc_first_o      (wr_alloc_first),
-    .alloc_last_o       (wr_alloc_last),
-    .new_lookup_o       (wr_new),
-    .new_tag_o          (wr_new_tag),
-    .new_page_o         (wr_new_page),
-    .new_first_o        (wr_new_first),
-    .new_last_o         (wr_new_last),
-    .lookup_pending_o   (wr_pending),
-    .issue_i            (wr_issue),
-    .issue_tag_i        (issue_tag[WriteTagW-1:0]),
-    .meta_rsp_i         (wr_rsp),
-    .meta_wake_i        (meta_wake_i),
-    .tick_i             (tick),
-    .near_aw_valid_o    (near_aw_valid),
-    .near_aw_o          (near_req_o.aw),
-    .near_aw_ready_i    (near_rsp_i.aw_ready),
-    .near_w_valid_o     (near_w_valid),
-    .near_w_o           (near_req_o.w),
-    .near_w_ready_i     (near_rsp_i.w_ready),
-    .near_b_valid_i     (near_rsp_i.b_valid && active),
-    .near_b_i           (near_rsp_i.b),
-    .err_slverr_o       (wr_err_slverr),
-    .err_capacity_o     (wr_err_capacity),
-    .err_slverr_page_o  (wr_err_slverr_page),
-    .err_capacity_page_o(wr_err_capacity_page)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg_i),
+      .active_i           (active),
+      .hold_i             (wr_hold),
+      .stage_valid_o      (wr_stage_valid),
+      .aw_valid_i         (aw_valid_i),
+      .aw_i               (aw_i),
+      .aw_ready_o         (aw_ready_o),
+      .w_valid_i          (w_valid_i),
+      .w_i                (w_i),
+      .w_ready_o          (w_ready_o),
+      .b_valid_o          (b_valid),
+      .b_o                (b_o),
+      .b_ready_i          (b_ready_i),
+      .rd_hazard_i        (rd_hazard),
+      .rd_page_i          (rd_page),
+      .rd_first_i         (rd_first),
+      .rd_last_i          (rd_last),
+      .rd_done_i          (rd_done),
+      .rd_alloc_i         (rd_alloc),
+      .rd_alloc_tag_i     (rd_alloc_tag),
+      .rd_alloc_page_i    (rd_alloc_page),
+      .rd_alloc_first_i   (rd_alloc_first),
+      .rd_alloc_last_i    (rd_alloc_last),
+      .hazard_o           (wr_hazard),
+      .page_o             (wr_page),
+      .first_o            (wr_first),
+      .last_o             (wr_last),
+      .done_o             (wr_done),
+      .xlat_o             (wr_xlat),
+      .frame_o            (wr_frame),
+      .alloc_any_o        (wr_alloc_any),
+      .alloc_o            (wr_alloc),
+      .alloc_tag_o        (wr_alloc_tag),
+      .alloc_page_o       (wr_alloc_page),
+      .alloc_first_o      (wr_alloc_first),
+      .alloc_last_o       (wr_alloc_last),
+      .new_lookup_o       (wr_new),
+      .new_tag_o          (wr_new_tag),
+      .new_page_o         (wr_new_page),
+      .new_first_o        (wr_new_first),
+      .new_last_o         (wr_new_last),
+      .lookup_pending_o   (wr_pending),
+      .issue_i            (wr_issue),
+      .issue_tag_i        (issue_tag[WriteTagW-1:0]),
+      .meta_rsp_i         (wr_rsp),
+      .meta_wake_i        (meta_wake_i),
+      .tick_i             (tick),
+      .near_aw_valid_o    (near_aw_valid),
+      .near_aw_o          (near_req_o.aw),
+      .near_aw_ready_i    (near_rsp_i.aw_ready),
+      .near_w_valid_o     (near_w_valid),
+      .near_w_o           (near_req_o.w),
+      .near_w_ready_i     (near_rsp_i.w_ready),
+      .near_b_valid_i     (near_rsp_i.b_valid && active),
+      .near_b_i           (near_rsp_i.b),
+      .err_slverr_o       (wr_err_slverr),
+      .err_capacity_o     (wr_err_capacity),
+      .err_slverr_page_o  (wr_err_slverr_page),
+      .err_capacity_page_o(wr_err_capacity_page)
   );
 
   // Acceptance order between the AR and AW stages. Hazards are resolved in
@@ -273,8 +273,8 @@ module mtc_host
   assign aw_taken = aw_valid_i && aw_ready_o;
   assign rd_stays = rd_stage_valid && !ar_ready_o;
   assign wr_stays = wr_stage_valid && !aw_ready_o;
-  assign rd_hold = wr_stage_valid && !read_older_q && !wr_alloc_any;
-  assign wr_hold = rd_stage_valid && read_older_q;
+  assign rd_hold  = wr_stage_valid && !read_older_q && !wr_alloc_any;
+  assign wr_hold  = rd_stage_valid && read_older_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -290,8 +290,8 @@ module mtc_host
 
   assign near_req_o.ar_background = 1'b0;
   assign near_req_o.aw_background = 1'b0;
-  assign near_req_o.r_ready = active;
-  assign near_req_o.b_ready = active;
+  assign near_req_o.r_ready       = active;
+  assign near_req_o.b_ready       = active;
 
   // Backstop tick for waiting lookups
   logic [15:0] tick_count_q;
@@ -310,7 +310,7 @@ module mtc_host
   // again until it is, so the payload stays stable.
   logic                 held_q;
   logic                 held_write_q;
-  logic [MetaTagW-2:0]  held_tag_q;
+  logic [ MetaTagW-2:0] held_tag_q;
   logic                 write_turn_q;
   logic                 wr_pick_valid;
   logic [WriteTagW-1:0] wr_pick_tag;
@@ -322,14 +322,14 @@ module mtc_host
   logic                 handshake;
 
   mtc_host_pick #(
-    .N(WriteTrackers)
+      .N(WriteTrackers)
   ) u_wr_pick (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .request_i(wr_pending),
-    .take_i   (handshake && !held_q && pending_any && pick_write),
-    .valid_o  (wr_pick_valid),
-    .index_o  (wr_pick_tag)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(wr_pending),
+      .take_i   (handshake && !held_q && pending_any && pick_write),
+      .valid_o  (wr_pick_valid),
+      .index_o  (wr_pick_tag)
   );
 
   assign pending_any = rd_pending_valid || wr_pick_valid;
@@ -345,7 +345,7 @@ module mtc_host
   always_comb begin
     issue_valid = held_q || pending_any || rd_new || wr_new;
     issue_write = held_q ? held_write_q : pick_write;
-    issue_new = !held_q && !pending_any;
+    issue_new   = !held_q && !pending_any;
     if (held_q) issue_tag = held_tag_q;
     else if (pending_any && pick_write) issue_tag = (MetaTagW - 1)'(wr_pick_tag);
     else if (pending_any) issue_tag = (MetaTagW - 1)'(rd_pending_tag);
@@ -354,43 +354,43 @@ module mtc_host
   end
 
   always_comb begin
-    meta_req_o = '0;
+    meta_req_o       = '0;
     meta_req_o.valid = active && issue_valid;
-    meta_req_o.op = issue_write ? MetaLookupWrite : MetaLookupRead;
-    meta_req_o.tag = {issue_write, issue_tag};
+    meta_req_o.op    = issue_write ? MetaLookupWrite : MetaLookupRead;
+    meta_req_o.tag   = {issue_write, issue_tag};
     if (issue_new && !issue_write) begin
-      meta_req_o.page = rd_new_page;
+      meta_req_o.page       = rd_new_page;
       meta_req_o.first_line = rd_new_first;
-      meta_req_o.last_line = rd_new_last;
+      meta_req_o.last_line  = rd_new_last;
     end else if (issue_new) begin
-      meta_req_o.page = wr_new_page;
+      meta_req_o.page       = wr_new_page;
       meta_req_o.first_line = wr_new_first;
-      meta_req_o.last_line = wr_new_last;
+      meta_req_o.last_line  = wr_new_last;
     end else if (!issue_write) begin
-      meta_req_o.page = rd_page[issue_tag[ReadTagW-1:0]];
+      meta_req_o.page       = rd_page[issue_tag[ReadTagW-1:0]];
       meta_req_o.first_line = rd_first[issue_tag[ReadTagW-1:0]];
-      meta_req_o.last_line = rd_last[issue_tag[ReadTagW-1:0]];
+      meta_req_o.last_line  = rd_last[issue_tag[ReadTagW-1:0]];
     end else begin
-      meta_req_o.page = wr_page[issue_tag[WriteTagW-1:0]];
+      meta_req_o.page       = wr_page[issue_tag[WriteTagW-1:0]];
       meta_req_o.first_line = wr_first[issue_tag[WriteTagW-1:0]];
-      meta_req_o.last_line = wr_last[issue_tag[WriteTagW-1:0]];
+      meta_req_o.last_line  = wr_last[issue_tag[WriteTagW-1:0]];
     end
   end
 
   assign handshake = meta_req_o.valid && meta_req_ready_i;
-  assign rd_issue = handshake && !issue_write;
-  assign wr_issue = handshake && issue_write;
+  assign rd_issue  = handshake && !issue_write;
+  assign wr_issue  = handshake && issue_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= 1'b0;
+      held_q       <= 1'b0;
       held_write_q <= 1'b0;
-      held_tag_q <= '0;
+      held_tag_q   <= '0;
       write_turn_q <= 1'b0;
     end else begin
-      held_q <= meta_req_o.valid && !meta_req_ready_i;
+      held_q       <= meta_req_o.valid && !meta_req_ready_i;
       held_write_q <= issue_write;
-      held_tag_q <= issue_tag;
+      held_tag_q   <= issue_tag;
       if (handshake && !held_q) write_turn_q <= !issue_write;
     end
   end
@@ -398,14 +398,14 @@ module mtc_host
   // Error reports, queued per kind and sent one per cycle
   localparam int unsigned ErrKinds = 3;
 
-  logic [ErrKinds-1:0]            err_push;
-  logic [ErrKinds-1:0][PageW-1:0] err_push_page;
-  logic [ErrKinds-1:0]            err_empty;
-  logic [ErrKinds-1:0]            err_pop;
-  logic [ErrKinds-1:0][PageW-1:0] err_head_page;
-  err_code_e [ErrKinds-1:0]       err_kind_code;
-  logic [1:0]                     err_turn_q;
-  err_report_t                    err_q;
+  logic        [ErrKinds-1:0]            err_push;
+  logic        [ErrKinds-1:0][PageW-1:0] err_push_page;
+  logic        [ErrKinds-1:0]            err_empty;
+  logic        [ErrKinds-1:0]            err_pop;
+  logic        [ErrKinds-1:0][PageW-1:0] err_head_page;
+  err_code_e   [ErrKinds-1:0]            err_kind_code;
+  logic        [         1:0]            err_turn_q;
+  err_report_t                           err_q;
 
   function automatic logic [1:0] rotate_kind(input logic [1:0] turn, input logic [1:0] k);
     logic [2:0] sum;
@@ -413,7 +413,7 @@ module mtc_host
     return (sum >= 3'(ErrKinds)) ? 2'(sum - 3'(ErrKinds)) : sum[1:0];
   endfunction
 
-  assign err_push = {wr_err_capacity, wr_err_slverr, rd_err};
+  assign err_push      = {wr_err_capacity, wr_err_slverr, rd_err};
   assign err_push_page = {wr_err_capacity_page, wr_err_slverr_page, rd_err_page};
   assign err_kind_code = {ErrCapacity, ErrHostNearSlverr, ErrHostNearSlverr};
 
@@ -423,19 +423,19 @@ module mtc_host
     // A report that finds its queue full is dropped, the response to the
     // host still carries the error
     mtc_fifo #(
-      .Width(PageW),
-      .Depth(4)
+        .Width(PageW),
+        .Depth(4)
     ) u_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (err_push[k] && !full),
-      .data_i (err_push_page[k]),
-      .full_o (full),
-      .pop_i  (err_pop[k]),
-      .data_o (err_head_page[k]),
-      .empty_o(err_empty[k]),
-      .count_o()
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .clear_i(1'b0),
+        .push_i (err_push[k] && !full),
+        .data_i (err_push_page[k]),
+        .full_o (full),
+        .pop_i  (err_pop[k]),
+        .data_o (err_head_page[k]),
+        .empty_o(err_empty[k]),
+        .count_o()
     );
   end
 
@@ -443,7 +443,7 @@ module mtc_host
     err_pop = '0;
     for (int k = ErrKinds - 1; k >= 0; k--) begin
       if (!err_empty[rotate_kind(err_turn_q, 2'(k))]) begin
-        err_pop = '0;
+        err_pop                                 = '0;
         err_pop[rotate_kind(err_turn_q, 2'(k))] = 1'b1;
       end
     end
@@ -451,23 +451,23 @@ module mtc_host
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q <= '0;
+      err_q      <= '0;
       err_turn_q <= '0;
     end else begin
       err_q <= '0;
       for (int k = 0; k < ErrKinds; k++) begin
         if (err_pop[k]) begin
           err_q.valid <= 1'b1;
-          err_q.code <= err_kind_code[k];
-          err_q.page <= err_head_page[k];
-          err_turn_q <= (k == ErrKinds - 1) ? 2'd0 : 2'(k + 1);
+          err_q.code  <= err_kind_code[k];
+          err_q.page  <= err_head_page[k];
+          err_turn_q  <= (k == ErrKinds - 1) ? 2'd0 : 2'(k + 1);
         end
       end
     end
   end
 
   always_comb begin
-    err_o = err_q;
+    err_o       = err_q;
     err_o.valid = active && err_q.valid;
   end
 
@@ -502,10 +502,10 @@ module mtc_host
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      query_q <= '0;
+      query_q      <= '0;
       drain_busy_q <= 1'b0;
     end else begin
-      query_q <= drain_query_i;
+      query_q      <= drain_query_i;
       drain_busy_q <= drain_busy_d;
     end
   end
@@ -524,14 +524,14 @@ module mtc_host
   localparam int unsigned StampW = 16;
 
   logic                                 r_open_q;
-  logic [HostIdW-1:0]                   r_open_id_q;
-  logic [StampW-1:0]                    stamp_q;
-  logic [ReadTrackers-1:0][StampW-1:0]  rd_stamp_q;
+  logic [      HostIdW-1:0]             r_open_id_q;
+  logic [       StampW-1:0]             stamp_q;
+  logic [ ReadTrackers-1:0][StampW-1:0] rd_stamp_q;
   logic [WriteTrackers-1:0][StampW-1:0] wr_stamp_q;
   logic                                 rd_older_same_id;
   logic                                 wr_older_same_id;
-  logic [ReadTagW-1:0]                  rd_start_tag;
-  logic [WriteTagW-1:0]                 wr_answer_tag;
+  logic [     ReadTagW-1:0]             rd_start_tag;
+  logic [    WriteTagW-1:0]             wr_answer_tag;
 
   assign rd_start_tag  = u_read.pick_tag;
   assign wr_answer_tag = u_write.release_tag;
@@ -582,11 +582,11 @@ module mtc_host
   // before the write can no longer change memory.
   logic                 hazard_write_q;
   logic [WriteTagW-1:0] hazard_write_tag_q;
-  logic [PageW-1:0]     hazard_page_q;
-  logic [LineW-1:0]     hazard_line_q;
+  logic [    PageW-1:0] hazard_page_q;
+  logic [    LineW-1:0] hazard_line_q;
   logic                 hazard_read_staged_q;
   logic                 hazard_read_q;
-  logic [ReadTagW-1:0]  hazard_read_tag_q;
+  logic [ ReadTagW-1:0] hazard_read_tag_q;
   logic                 hazard_write_done;
   logic                 hazard_read_new;
   logic                 hazard_lookup;

@@ -2,57 +2,57 @@
 module mtc_host_burst
   import mtc_pkg::*;
 (
-  input  logic [11:0]           addr_i,
-  input  logic [7:0]            len_i,
-  input  logic [2:0]            size_i,
-  input  axi_burst_e            burst_i,
-  output logic [2:0]            size_o,
-  output logic                  fixed_o,
-  output logic [11:0]           wrap_mask_o,
-  output logic [LineW-1:0]      first_line_o,
-  output logic [LineW-1:0]      last_line_o,
-  output logic [LineW-1:0]      start_line_o,
-  output logic [LineCountW-1:0] line_count_o
+    input  logic       [          11:0] addr_i,
+    input  logic       [           7:0] len_i,
+    input  logic       [           2:0] size_i,
+    input  axi_burst_e                  burst_i,
+    output logic       [           2:0] size_o,
+    output logic                        fixed_o,
+    output logic       [          11:0] wrap_mask_o,
+    output logic       [     LineW-1:0] first_line_o,
+    output logic       [     LineW-1:0] last_line_o,
+    output logic       [     LineW-1:0] start_line_o,
+    output logic       [LineCountW-1:0] line_count_o
 );
   `include "mtc_assert.svh"
 
-  logic [2:0]  size;
-  logic [11:0] aligned;
-  logic [15:0] total_bytes;
-  logic [9:0]  incr_end_line;
-  logic        wrap_legal;
-  logic [11:0] wrap_lower;
+  logic [      2:0] size;
+  logic [     11:0] aligned;
+  logic [     15:0] total_bytes;
+  logic [      9:0] incr_end_line;
+  logic             wrap_legal;
+  logic [     11:0] wrap_lower;
   logic [LineW-1:0] wrap_last_line;
 
   // A 512-bit bus has no beat wider than a line
-  assign size = (size_i > SizeLine) ? SizeLine : size_i;
-  assign size_o = size;
+  assign size           = (size_i > SizeLine) ? SizeLine : size_i;
+  assign size_o         = size;
 
-  assign aligned = addr_i & ~((12'd1 << size) - 12'd1);
-  assign total_bytes = ({8'd0, len_i} + 16'd1) << size;
-  assign incr_end_line = 10'(({4'd0, aligned} + total_bytes - 16'd1) >> 6);
-  assign wrap_legal = (len_i == 8'd1) || (len_i == 8'd3) || (len_i == 8'd7) || (len_i == 8'd15);
-  assign wrap_lower = addr_i & ~(total_bytes[11:0] - 12'd1);
+  assign aligned        = addr_i & ~((12'd1 << size) - 12'd1);
+  assign total_bytes    = ({8'd0, len_i} + 16'd1) << size;
+  assign incr_end_line  = 10'(({4'd0, aligned} + total_bytes - 16'd1) >> 6);
+  assign wrap_legal     = (len_i == 8'd1) || (len_i == 8'd3) || (len_i == 8'd7) || (len_i == 8'd15);
+  assign wrap_lower     = addr_i & ~(total_bytes[11:0] - 12'd1);
   assign wrap_last_line = LineW'((wrap_lower + total_bytes[11:0] - 12'd1) >> 6);
 
   always_comb begin
-    fixed_o = 1'b0;
-    wrap_mask_o = 12'hfff;
+    fixed_o      = 1'b0;
+    wrap_mask_o  = 12'hfff;
     start_line_o = addr_i[11:6];
     first_line_o = addr_i[11:6];
-    last_line_o = addr_i[11:6];
+    last_line_o  = addr_i[11:6];
 
     if (burst_i == BurstFixed) begin
       fixed_o = 1'b1;
     end else if (burst_i == BurstWrap && wrap_legal) begin
-      wrap_mask_o = total_bytes[11:0] - 12'd1;
+      wrap_mask_o  = total_bytes[11:0] - 12'd1;
       first_line_o = wrap_lower[11:6];
-      last_line_o = wrap_last_line;
+      last_line_o  = wrap_last_line;
     end else if (incr_end_line[9:6] != 4'd0) begin
       // An INCR burst that crosses 4 KiB is illegal. It gets the whole page
       // so that its beats still land in its own slots.
       first_line_o = '0;
-      last_line_o = '1;
+      last_line_o  = '1;
     end else begin
       last_line_o = incr_end_line[5:0];
     end

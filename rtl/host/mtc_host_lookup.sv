@@ -5,26 +5,26 @@
 module mtc_host_lookup
   import mtc_pkg::*;
 #(
-  parameter bit IsWrite = 1'b0
+    parameter bit IsWrite = 1'b0
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
-  input  logic [31:0]         timeout_i,
-  input  logic                start_i,
-  input  logic                issue_i,
-  input  logic                rsp_valid_i,
-  input  meta_status_e        status_i,
-  input  retry_reason_e       reason_i,
-  input  logic [PageW-1:0]    page_i,
-  input  logic [MetaTagW-1:0] tag_i,
-  input  meta_wake_t          wake_i,
-  input  logic                tick_i,
-  output logic                pending_o,
-  output logic                busy_o,
-  output logic                ok_o,
-  output logic                job_o,
-  output logic                fail_o,
-  output logic                timeout_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic          [        31:0] timeout_i,
+    input  logic                         start_i,
+    input  logic                         issue_i,
+    input  logic                         rsp_valid_i,
+    input  meta_status_e                 status_i,
+    input  retry_reason_e                reason_i,
+    input  logic          [   PageW-1:0] page_i,
+    input  logic          [MetaTagW-1:0] tag_i,
+    input  meta_wake_t                   wake_i,
+    input  logic                         tick_i,
+    output logic                         pending_o,
+    output logic                         busy_o,
+    output logic                         ok_o,
+    output logic                         job_o,
+    output logic                         fail_o,
+    output logic                         timeout_o
 );
   `include "mtc_assert.svh"
 
@@ -37,58 +37,58 @@ module mtc_host_lookup
 
   // One flag per wake-up kind, indexed by retry reason, plus a job for us
   typedef struct packed {
-    logic job_mine;
+    logic       job_mine;
     logic [7:0] reason;
   } wake_seen_t;
 
-  lookup_state_e state_q;
-  lookup_state_e state_d;
-  retry_reason_e reason_q;
-  retry_reason_e reason_d;
-  wake_seen_t    seen_q;
-  wake_seen_t    seen_d;
-  wake_seen_t    wake_now;
-  logic [1:0]    ticks_q;
-  logic [1:0]    ticks_d;
-  logic          no_frame_q;
-  logic          no_frame_d;
-  logic [31:0]   no_frame_cycles_q;
-  logic [31:0]   no_frame_cycles_d;
-  logic          any_wake;
-  logic          answer_woken;
-  logic          wait_woken;
+  lookup_state_e        state_q;
+  lookup_state_e        state_d;
+  retry_reason_e        reason_q;
+  retry_reason_e        reason_d;
+  wake_seen_t           seen_q;
+  wake_seen_t           seen_d;
+  wake_seen_t           wake_now;
+  logic          [ 1:0] ticks_q;
+  logic          [ 1:0] ticks_d;
+  logic                 no_frame_q;
+  logic                 no_frame_d;
+  logic          [31:0] no_frame_cycles_q;
+  logic          [31:0] no_frame_cycles_d;
+  logic                 any_wake;
+  logic                 answer_woken;
+  logic                 wait_woken;
 
   // Wake-ups that concern this tracker now
   assign any_wake = wake_i.fill_valid || wake_i.mshr_free || wake_i.set_valid ||
                     wake_i.unlock_valid || wake_i.frame_free;
 
   always_comb begin
-    wake_now = '0;
-    wake_now.job_mine = wake_i.fill_job_valid && (wake_i.fill_tag == tag_i);
-    wake_now.reason[RetryMiss] = wake_i.fill_valid && (wake_i.fill_page == page_i);
-    wake_now.reason[RetryMshrFull] = wake_i.mshr_free;
-    wake_now.reason[RetrySetBusy] = wake_i.set_valid && (wake_i.set == page_i[SetW-1:0]);
-    wake_now.reason[RetryLocked] = wake_i.unlock_valid && (wake_i.unlock_page == page_i);
-    wake_now.reason[RetryNoLock] = wake_i.unlock_valid;
+    wake_now                        = '0;
+    wake_now.job_mine               = wake_i.fill_job_valid && (wake_i.fill_tag == tag_i);
+    wake_now.reason[RetryMiss]      = wake_i.fill_valid && (wake_i.fill_page == page_i);
+    wake_now.reason[RetryMshrFull]  = wake_i.mshr_free;
+    wake_now.reason[RetrySetBusy]   = wake_i.set_valid && (wake_i.set == page_i[SetW-1:0]);
+    wake_now.reason[RetryLocked]    = wake_i.unlock_valid && (wake_i.unlock_page == page_i);
+    wake_now.reason[RetryNoLock]    = wake_i.unlock_valid;
     wake_now.reason[RetrySetPinned] = wake_i.unlock_valid;
-    wake_now.reason[RetryNoFrame] = wake_i.frame_free;
-    wake_now.reason[RetryBusy] = any_wake;
+    wake_now.reason[RetryNoFrame]   = wake_i.frame_free;
+    wake_now.reason[RetryBusy]      = any_wake;
   end
 
   assign answer_woken = seen_q.reason[reason_i] || wake_now.reason[reason_i];
-  assign wait_woken = wake_now.reason[reason_q];
+  assign wait_woken   = wake_now.reason[reason_q];
 
   always_comb begin
-    state_d = state_q;
-    reason_d = reason_q;
-    seen_d = seen_q | wake_now;
-    ticks_d = ticks_q;
-    no_frame_d = no_frame_q;
+    state_d           = state_q;
+    reason_d          = reason_q;
+    seen_d            = seen_q | wake_now;
+    ticks_d           = ticks_q;
+    no_frame_d        = no_frame_q;
     no_frame_cycles_d = no_frame_cycles_q;
-    ok_o = 1'b0;
-    job_o = 1'b0;
-    fail_o = 1'b0;
-    timeout_o = 1'b0;
+    ok_o              = 1'b0;
+    job_o             = 1'b0;
+    fail_o            = 1'b0;
+    timeout_o         = 1'b0;
 
     if (no_frame_q && no_frame_cycles_q != '1) begin
       no_frame_cycles_d = no_frame_cycles_q + 32'd1;
@@ -96,7 +96,7 @@ module mtc_host_lookup
 
     unique case (state_q)
       LookupIdle: begin
-        no_frame_d = 1'b0;
+        no_frame_d        = 1'b0;
         no_frame_cycles_d = '0;
         if (start_i) state_d = LookupPending;
       end
@@ -107,21 +107,21 @@ module mtc_host_lookup
         if (rsp_valid_i) begin
           unique case (status_i)
             MetaStatOk: begin
-              ok_o = 1'b1;
+              ok_o    = 1'b1;
               state_d = LookupIdle;
             end
             MetaStatJob: begin
               // A write never gets a job of its own
-              job_o = !IsWrite;
-              fail_o = IsWrite;
+              job_o   = !IsWrite;
+              fail_o  = IsWrite;
               state_d = LookupIdle;
             end
             MetaStatRetry: begin
               reason_d = reason_i;
-              ticks_d = '0;
+              ticks_d  = '0;
               if (IsWrite && reason_i == RetryNoFrame) no_frame_d = 1'b1;
               if (!IsWrite && reason_i == RetryMiss && (seen_q.job_mine || wake_now.job_mine)) begin
-                job_o = 1'b1;
+                job_o   = 1'b1;
                 state_d = LookupIdle;
               end else if (answer_woken) begin
                 state_d = LookupPending;
@@ -130,7 +130,7 @@ module mtc_host_lookup
               end
             end
             default: begin
-              fail_o = 1'b1;
+              fail_o  = 1'b1;
               state_d = LookupIdle;
             end
           endcase
@@ -141,11 +141,11 @@ module mtc_host_lookup
         if (tick_i && ticks_q != 2'd2) ticks_d = ticks_q + 2'd1;
         if (!IsWrite && reason_q == RetryMiss && wake_now.job_mine) begin
           // The fill started a demand job for this read, which forwards its lines
-          job_o = 1'b1;
+          job_o   = 1'b1;
           state_d = LookupIdle;
         end else if (IsWrite && reason_q == RetryNoFrame && no_frame_cycles_q >= timeout_i) begin
           timeout_o = 1'b1;
-          state_d = LookupIdle;
+          state_d   = LookupIdle;
         end else if (wait_woken || ticks_q == 2'd2) begin
           state_d = LookupPending;
         end
@@ -157,33 +157,34 @@ module mtc_host_lookup
     // Listening starts in the cycle of issue
     if (issue_i) begin
       state_d = LookupIssued;
-      seen_d = wake_now;
+      seen_d  = wake_now;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= LookupIdle;
-      reason_q <= RetryMiss;
-      seen_q <= '0;
-      ticks_q <= '0;
-      no_frame_q <= 1'b0;
+      state_q           <= LookupIdle;
+      reason_q          <= RetryMiss;
+      seen_q            <= '0;
+      ticks_q           <= '0;
+      no_frame_q        <= 1'b0;
       no_frame_cycles_q <= '0;
     end else begin
-      state_q <= state_d;
-      reason_q <= reason_d;
-      seen_q <= seen_d;
-      ticks_q <= ticks_d;
-      no_frame_q <= no_frame_d;
+      state_q           <= state_d;
+      reason_q          <= reason_d;
+      seen_q            <= seen_d;
+      ticks_q           <= ticks_d;
+      no_frame_q        <= no_frame_d;
       no_frame_cycles_q <= no_frame_cycles_d;
     end
   end
 
   assign pending_o = (state_q == LookupPending);
-  assign busy_o = (state_q != LookupIdle);
+  assign busy_o    = (state_q != LookupIdle);
 
-  `MTC_ASSERT(IssueOnlyPending, issue_i |-> state_q == LookupPending ||
-              (state_q == LookupIdle && start_i), clk_i, rst_ni)
+  `MTC_ASSERT(IssueOnlyPending,
+              issue_i |-> state_q == LookupPending || (state_q == LookupIdle && start_i), clk_i,
+              rst_ni)
   `MTC_ASSERT(AnswerOnlyIssued, rsp_valid_i |-> state_q == LookupIssued, clk_i, rst_ni)
   `MTC_ASSERT(StartOnlyIdle, start_i |-> state_q == LookupIdle, clk_i, rst_ni)
 endmodule

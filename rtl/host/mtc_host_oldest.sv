@@ -1,12 +1,12 @@
 // Oldest of N requests by a wrapping age count, as a balanced compare tree
 module mtc_host_oldest #(
-  parameter int unsigned N = 64,
-  parameter int unsigned AgeW = 7
+    parameter int unsigned N = 64,
+    parameter int unsigned AgeW = 7
 ) (
-  input  logic [N-1:0]           request_i,
-  input  logic [N-1:0][AgeW-1:0] age_i,
-  output logic                   valid_o,
-  output logic [$clog2(N)-1:0]   index_o
+    input  logic [        N-1:0]           request_i,
+    input  logic [        N-1:0][AgeW-1:0] age_i,
+    output logic                           valid_o,
+    output logic [$clog2(N)-1:0]           index_o
 );
   `include "mtc_assert.svh"
 
@@ -14,13 +14,13 @@ module mtc_host_oldest #(
   localparam int unsigned Levels = IndexW;
 
   // Node k of level l covers requests k*2^l .. (k+1)*2^l-1
-  logic [Levels:0][N-1:0]             node_valid;
-  logic [Levels-1:0][N-1:0][AgeW-1:0] node_age;
-  logic [Levels:0][N-1:0][IndexW-1:0] node_index;
+  logic [  Levels:0][N-1:0]             node_valid;
+  logic [Levels-1:0][N-1:0][  AgeW-1:0] node_age;
+  logic [  Levels:0][N-1:0][IndexW-1:0] node_index;
 
   for (genvar k = 0; k < N; k++) begin : g_leaf
     assign node_valid[0][k] = request_i[k];
-    assign node_age[0][k] = age_i[k];
+    assign node_age[0][k]   = age_i[k];
     assign node_index[0][k] = IndexW'(k);
   end
 

@@ -1,30 +1,30 @@
 // Round-robin pick of one request out of N
 module mtc_host_pick #(
-  parameter int unsigned N = 64
+    parameter int unsigned N = 64
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic [N-1:0]         request_i,
-  input  logic                 take_i,
-  output logic                 valid_o,
-  output logic [$clog2(N)-1:0] index_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic [        N-1:0] request_i,
+    input  logic                 take_i,
+    output logic                 valid_o,
+    output logic [$clog2(N)-1:0] index_o
 );
   `include "mtc_assert.svh"
 
   localparam int unsigned IndexW = $clog2(N);
 
   logic [IndexW-1:0] pointer_q;
-  logic [N-1:0]      above;
-  logic [N-1:0]      masked;
+  logic [     N-1:0] above;
+  logic [     N-1:0] masked;
   logic [IndexW-1:0] masked_index;
   logic [IndexW-1:0] plain_index;
 
-  assign above = ~((N'(1) << pointer_q) - N'(1));
+  assign above  = ~((N'(1) << pointer_q) - N'(1));
   assign masked = request_i & above;
 
   always_comb begin
     masked_index = '0;
-    plain_index = '0;
+    plain_index  = '0;
     for (int i = N - 1; i >= 0; i--) begin
       if (masked[i]) masked_index = IndexW'(i);
       if (request_i[i]) plain_index = IndexW'(i);

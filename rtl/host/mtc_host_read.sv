@@ -7,70 +7,70 @@
 module mtc_host_read
   import mtc_pkg::*;
 (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  mtc_cfg_t                             cfg_i,
-  input  logic                                 active_i,
-  input  logic                                 hold_i,
-  output logic                                 stage_valid_o,
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  mtc_cfg_t cfg_i,
+    input  logic     active_i,
+    input  logic     hold_i,
+    output logic     stage_valid_o,
 
-  input  logic                                 ar_valid_i,
-  input  host_ax_t                             ar_i,
-  output logic                                 ar_ready_o,
-  output logic                                 r_valid_o,
-  output host_r_t                              r_o,
-  input  logic                                 r_ready_i,
+    input  logic     ar_valid_i,
+    input  host_ax_t ar_i,
+    output logic     ar_ready_o,
+    output logic     r_valid_o,
+    output host_r_t  r_o,
+    input  logic     r_ready_i,
 
-  // write trackers, for the hazard check
-  input  logic [WriteTrackers-1:0]             wr_hazard_i,
-  input  logic [WriteTrackers-1:0][PageW-1:0]  wr_page_i,
-  input  logic [WriteTrackers-1:0][LineW-1:0]  wr_first_i,
-  input  logic [WriteTrackers-1:0][LineW-1:0]  wr_last_i,
-  input  logic [WriteTrackers-1:0]             wr_done_i,
-  input  logic                                 wr_alloc_i,
-  input  logic [WriteTagW-1:0]                 wr_alloc_tag_i,
-  input  logic [PageW-1:0]                     wr_alloc_page_i,
-  input  logic [LineW-1:0]                     wr_alloc_first_i,
-  input  logic [LineW-1:0]                     wr_alloc_last_i,
+    // write trackers, for the hazard check
+    input logic [WriteTrackers-1:0]            wr_hazard_i,
+    input logic [WriteTrackers-1:0][PageW-1:0] wr_page_i,
+    input logic [WriteTrackers-1:0][LineW-1:0] wr_first_i,
+    input logic [WriteTrackers-1:0][LineW-1:0] wr_last_i,
+    input logic [WriteTrackers-1:0]            wr_done_i,
+    input logic                                wr_alloc_i,
+    input logic [    WriteTagW-1:0]            wr_alloc_tag_i,
+    input logic [        PageW-1:0]            wr_alloc_page_i,
+    input logic [        LineW-1:0]            wr_alloc_first_i,
+    input logic [        LineW-1:0]            wr_alloc_last_i,
 
-  // read trackers, for the write hazard check and the drain queries
-  output logic [ReadTrackers-1:0]              hazard_o,
-  output logic [ReadTrackers-1:0][PageW-1:0]   page_o,
-  output logic [ReadTrackers-1:0][LineW-1:0]   first_o,
-  output logic [ReadTrackers-1:0][LineW-1:0]   last_o,
-  output logic [ReadTrackers-1:0]              done_o,
-  output logic [ReadTrackers-1:0]              xlat_o,
-  output logic [ReadTrackers-1:0][FrameW-1:0]  frame_o,
-  output logic                                 alloc_o,
-  output logic [ReadTagW-1:0]                  alloc_tag_o,
-  output logic [PageW-1:0]                     alloc_page_o,
-  output logic [LineW-1:0]                     alloc_first_o,
-  output logic [LineW-1:0]                     alloc_last_o,
+    // read trackers, for the write hazard check and the drain queries
+    output logic [ReadTrackers-1:0]             hazard_o,
+    output logic [ReadTrackers-1:0][ PageW-1:0] page_o,
+    output logic [ReadTrackers-1:0][ LineW-1:0] first_o,
+    output logic [ReadTrackers-1:0][ LineW-1:0] last_o,
+    output logic [ReadTrackers-1:0]             done_o,
+    output logic [ReadTrackers-1:0]             xlat_o,
+    output logic [ReadTrackers-1:0][FrameW-1:0] frame_o,
+    output logic                                alloc_o,
+    output logic [    ReadTagW-1:0]             alloc_tag_o,
+    output logic [       PageW-1:0]             alloc_page_o,
+    output logic [       LineW-1:0]             alloc_first_o,
+    output logic [       LineW-1:0]             alloc_last_o,
 
-  // metadata lookups
-  output logic                                 new_lookup_o,
-  output logic [ReadTagW-1:0]                  new_tag_o,
-  output logic [PageW-1:0]                     new_page_o,
-  output logic [LineW-1:0]                     new_first_o,
-  output logic [LineW-1:0]                     new_last_o,
-  output logic                                 pending_valid_o,
-  output logic [ReadTagW-1:0]                  pending_tag_o,
-  input  logic                                 issue_i,
-  input  logic [ReadTagW-1:0]                  issue_tag_i,
-  input  meta_rsp_t                            meta_rsp_i,
-  input  meta_wake_t                           meta_wake_i,
-  input  logic                                 tick_i,
+    // metadata lookups
+    output logic                      new_lookup_o,
+    output logic       [ReadTagW-1:0] new_tag_o,
+    output logic       [   PageW-1:0] new_page_o,
+    output logic       [   LineW-1:0] new_first_o,
+    output logic       [   LineW-1:0] new_last_o,
+    output logic                      pending_valid_o,
+    output logic       [ReadTagW-1:0] pending_tag_o,
+    input  logic                      issue_i,
+    input  logic       [ReadTagW-1:0] issue_tag_i,
+    input  meta_rsp_t                 meta_rsp_i,
+    input  meta_wake_t                meta_wake_i,
+    input  logic                      tick_i,
 
-  input  fwd_line_t                            fwd_i,
+    input fwd_line_t fwd_i,
 
-  output logic                                 near_ar_valid_o,
-  output near_ax_t                             near_ar_o,
-  input  logic                                 near_ar_ready_i,
-  input  logic                                 near_r_valid_i,
-  input  near_r_t                              near_r_i,
+    output logic     near_ar_valid_o,
+    output near_ax_t near_ar_o,
+    input  logic     near_ar_ready_i,
+    input  logic     near_r_valid_i,
+    input  near_r_t  near_r_i,
 
-  output logic                                 err_o,
-  output logic [PageW-1:0]                     err_page_o
+    output logic             err_o,
+    output logic [PageW-1:0] err_page_o
 );
   `include "mtc_assert.svh"
 
@@ -135,86 +135,87 @@ module mtc_host_read
 
   // AR decode
   mtc_host_burst u_ar_burst (
-    .addr_i      (ar_i.addr[11:0]),
-    .len_i       (ar_i.len),
-    .size_i      (ar_i.size),
-    .burst_i     (ar_i.burst),
-    .size_o      (decoded.size),
-    .fixed_o     (decoded.fixed),
-    .wrap_mask_o (decoded.wrap_mask),
-    .first_line_o(decoded.first),
-    .last_line_o (decoded.last),
-    .start_line_o(decoded.start),
-    .line_count_o(decoded.count)
+      .addr_i      (ar_i.addr[11:0]),
+      .len_i       (ar_i.len),
+      .size_i      (ar_i.size),
+      .burst_i     (ar_i.burst),
+      .size_o      (decoded.size),
+      .fixed_o     (decoded.fixed),
+      .wrap_mask_o (decoded.wrap_mask),
+      .first_line_o(decoded.first),
+      .last_line_o (decoded.last),
+      .start_line_o(decoded.start),
+      .line_count_o(decoded.count)
   );
 
   assign decoded.valid = 1'b1;
-  assign decoded.id = ar_i.id;
-  assign decoded.page = ar_i.addr[HostAddrW-1:12];
-  assign decoded.addr = ar_i.addr[11:0];
-  assign decoded.len = ar_i.len;
+  assign decoded.id    = ar_i.id;
+  assign decoded.page  = ar_i.addr[HostAddrW-1:12];
+  assign decoded.addr  = ar_i.addr[11:0];
+  assign decoded.len   = ar_i.len;
 
   // Allocation
-  logic                    alloc;
-  logic                    ar_taken;
-  logic                    tracker_free;
-  logic [ReadTagW-1:0]     alloc_tag;
-  logic [LineW-1:0]        slot_base;
-  logic [LineCountW-1:0]   slot_free_run;
-  logic                    alloc_decerr;
-  logic                    alloc_disabled;
-  logic [WriteTrackers-1:0] alloc_deps;
-  logic                    pred_found;
-  logic [ReadTagW-1:0]     pred_tag;
-  logic [ReadTrackers-1:0] lookup_start;
-  logic [ReadTrackers-1:0] lookup_busy;
-  logic [ReadTrackers-1:0] lookup_ok;
-  logic [ReadTrackers-1:0] lookup_job;
-  logic [ReadTrackers-1:0] lookup_fail;
-  logic [ReadTrackers-1:0] lookup_timeout;
-  logic [ReadTrackers-1:0] released;
-  logic [ReadTrackers-1:0] data_done_now;
-  logic [ReadTrackers-1:0] looking;
-  logic [ReadTrackers-1:0] lookup_pending;
-  logic [ReadTagW:0]       alloc_seq_q;
+  logic                         alloc;
+  logic                         ar_taken;
+  logic                         tracker_free;
+  logic     [     ReadTagW-1:0] alloc_tag;
+  logic     [        LineW-1:0] slot_base;
+  logic     [   LineCountW-1:0] slot_free_run;
+  logic                         alloc_decerr;
+  logic                         alloc_disabled;
+  logic     [WriteTrackers-1:0] alloc_deps;
+  logic                         pred_found;
+  logic     [     ReadTagW-1:0] pred_tag;
+  logic     [ ReadTrackers-1:0] lookup_start;
+  logic     [ ReadTrackers-1:0] lookup_busy;
+  logic     [ ReadTrackers-1:0] lookup_ok;
+  logic     [ ReadTrackers-1:0] lookup_job;
+  logic     [ ReadTrackers-1:0] lookup_fail;
+  logic     [ ReadTrackers-1:0] lookup_timeout;
+  logic     [ ReadTrackers-1:0] released;
+  logic     [ ReadTrackers-1:0] data_done_now;
+  logic     [ ReadTrackers-1:0] looking;
+  logic     [ ReadTrackers-1:0] lookup_pending;
+  logic     [       ReadTagW:0] alloc_seq_q;
 
   // Near AR
-  logic                    near_push;
-  logic [ReadTagW-1:0]     near_push_tag;
-  logic                    near_queue_full;
-  logic                    near_queue_empty;
-  logic [ReadTagW-1:0]     near_queue_tag;
-  logic                    near_queue_pop;
-  logic                    near_queue_push;
-  logic                    near_ar_load;
-  logic                    near_ar_valid_q;
-  near_ax_t                near_ar_q;
-  logic [ReadTagW-1:0]     near_ar_tag;
-  logic [FrameW-1:0]       near_ar_frame;
+  logic                         near_push;
+  logic     [     ReadTagW-1:0] near_push_tag;
+  logic                         near_queue_full;
+  logic                         near_queue_empty;
+  logic     [     ReadTagW-1:0] near_queue_tag;
+  logic                         near_queue_pop;
+  logic                         near_queue_push;
+  logic                         near_ar_load;
+  logic                         near_ar_valid_q;
+  near_ax_t                     near_ar_q;
+  logic     [     ReadTagW-1:0] near_ar_tag;
+  logic     [       FrameW-1:0] near_ar_frame;
 
   // Read data side
-  logic                    release_valid;
-  logic [ReadTagW-1:0]     release_tag;
-  logic [ReadTrackers-1:0] r_eligible;
-  logic                    slot_write;
-  logic [LineW-1:0]        slot_write_index;
-  logic                    slot_write_poison;
-  logic                    fwd_write;
-  logic [LineW-1:0]        fwd_write_index;
-  logic [LineW-1:0]        near_tag_slot;
+  logic                         release_valid;
+  logic     [     ReadTagW-1:0] release_tag;
+  logic     [ ReadTrackers-1:0] r_eligible;
+  logic                         slot_write;
+  logic     [        LineW-1:0] slot_write_index;
+  logic                         slot_write_poison;
+  logic                         fwd_write;
+  logic     [        LineW-1:0] fwd_write_index;
+  logic     [        LineW-1:0] near_tag_slot;
 
   function automatic logic overlaps(input logic [LineW-1:0] a_first, input logic [LineW-1:0] a_last,
-                                    input logic [LineW-1:0] b_first, input logic [LineW-1:0] b_last);
+                                    input logic [LineW-1:0] b_first,
+                                    input logic [LineW-1:0] b_last);
     return !(a_last < b_first || b_last < a_first);
   endfunction
 
   always_comb begin
     tracker_free = 1'b0;
-    alloc_tag = '0;
+    alloc_tag    = '0;
     for (int i = ReadTrackers - 1; i >= 0; i--) begin
       if (entry_q[i].state == RdFree) begin
         tracker_free = 1'b1;
-        alloc_tag = ReadTagW'(i);
+        alloc_tag    = ReadTagW'(i);
       end
     end
   end
@@ -223,8 +224,7 @@ module mtc_host_read
   assign stage_valid_o = stage_q.valid;
   assign ar_ready_o = active_i && (!stage_q.valid || alloc);
   assign ar_taken = ar_valid_i && ar_ready_o;
-  assign stage_d = ar_taken ? decoded :
-                   (alloc ? '0 : stage_q);
+  assign stage_d = ar_taken ? decoded : (alloc ? '0 : stage_q);
 
   // A disabled block answers SLVERR even outside the page count
   assign alloc_decerr = cfg_i.enable && ({1'b0, stage_q.page} >= cfg_i.page_count);
@@ -243,21 +243,24 @@ module mtc_host_read
   always_comb begin
     accept_deps = '0;
     for (int w = 0; w < WriteTrackers; w++) begin
-      if (wr_hazard_i[w] && !wr_done_i[w] && wr_page_i[w] == decoded.page &&
-          overlaps(wr_first_i[w], wr_last_i[w], decoded.first, decoded.last)) begin
+      if (wr_hazard_i[w] && !wr_done_i[w] && wr_page_i[w] == decoded.page && overlaps(
+              wr_first_i[w], wr_last_i[w], decoded.first, decoded.last
+          )) begin
         accept_deps[w] = 1'b1;
       end
     end
-    if (wr_alloc_i && wr_alloc_page_i == decoded.page &&
-        overlaps(wr_alloc_first_i, wr_alloc_last_i, decoded.first, decoded.last)) begin
+    if (wr_alloc_i && wr_alloc_page_i == decoded.page && overlaps(
+            wr_alloc_first_i, wr_alloc_last_i, decoded.first, decoded.last
+        )) begin
       accept_deps[wr_alloc_tag_i] = 1'b1;
     end
   end
 
   always_comb begin
     staged_deps = stage_deps_q & ~wr_done_i;
-    if (wr_alloc_i && wr_alloc_page_i == stage_q.page &&
-        overlaps(wr_alloc_first_i, wr_alloc_last_i, stage_q.first, stage_q.last)) begin
+    if (wr_alloc_i && wr_alloc_page_i == stage_q.page && overlaps(
+            wr_alloc_first_i, wr_alloc_last_i, stage_q.first, stage_q.last
+        )) begin
       staged_deps[wr_alloc_tag_i] = 1'b1;
     end
     alloc_deps = staged_deps;
@@ -269,42 +272,42 @@ module mtc_host_read
   // Youngest older read with the same ID
   always_comb begin
     pred_found = 1'b0;
-    pred_tag = '0;
+    pred_tag   = '0;
     for (int i = 0; i < ReadTrackers; i++) begin
       if (entry_q[i].state != RdFree && entry_q[i].is_tail && !released[i] &&
           entry_q[i].id == stage_q.id) begin
         pred_found = 1'b1;
-        pred_tag = ReadTagW'(i);
+        pred_tag   = ReadTagW'(i);
       end
     end
   end
 
-  assign new_lookup_o = alloc && !alloc_decerr && !alloc_disabled && (alloc_deps == '0);
+  assign new_lookup_o  = alloc && !alloc_decerr && !alloc_disabled && (alloc_deps == '0);
 
   // A read allocated this cycle, for the write stage
-  assign alloc_o = alloc && !alloc_decerr && !alloc_disabled;
-  assign alloc_tag_o = alloc_tag;
-  assign alloc_page_o = stage_q.page;
+  assign alloc_o       = alloc && !alloc_decerr && !alloc_disabled;
+  assign alloc_tag_o   = alloc_tag;
+  assign alloc_page_o  = stage_q.page;
   assign alloc_first_o = stage_q.first;
-  assign alloc_last_o = stage_q.last;
-  assign new_tag_o = alloc_tag;
-  assign new_page_o = stage_q.page;
-  assign new_first_o = stage_q.first;
-  assign new_last_o = stage_q.last;
+  assign alloc_last_o  = stage_q.last;
+  assign new_tag_o     = alloc_tag;
+  assign new_page_o    = stage_q.page;
+  assign new_first_o   = stage_q.first;
+  assign new_last_o    = stage_q.last;
 
   mtc_host_slots #(
-    .Slots(ReadSlots),
-    .Frees(1)
+      .Slots(ReadSlots),
+      .Frees(1)
   ) u_slots (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .alloc_i      (alloc),
-    .alloc_count_i(stage_q.count),
-    .base_o       (slot_base),
-    .free_run_o   (slot_free_run),
-    .free_i       (release_valid),
-    .free_base_i  (entry_q[release_tag].base),
-    .free_count_i (entry_q[release_tag].count)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (alloc),
+      .alloc_count_i(stage_q.count),
+      .base_o       (slot_base),
+      .free_run_o   (slot_free_run),
+      .free_i       (release_valid),
+      .free_base_i  (entry_q[release_tag].base),
+      .free_count_i (entry_q[release_tag].count)
   );
 
   // Lookup of each tracker
@@ -314,34 +317,34 @@ module mtc_host_read
     assign lookup_page = (alloc && alloc_tag == ReadTagW'(i)) ? stage_q.page : entry_q[i].page;
 
     mtc_host_lookup #(
-      .IsWrite(1'b0)
+        .IsWrite(1'b0)
     ) u_lookup (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .timeout_i  (cfg_i.write_wait_timeout),
-      .start_i    (lookup_start[i]),
-      .issue_i    (issue_i && issue_tag_i == ReadTagW'(i)),
-      .rsp_valid_i(meta_rsp_i.valid && meta_rsp_i.tag[ReadTagW-1:0] == ReadTagW'(i)),
-      .status_i   (meta_rsp_i.status),
-      .reason_i   (meta_rsp_i.reason),
-      .page_i     (lookup_page),
-      .tag_i      (MetaTagW'(i)),
-      .wake_i     (meta_wake_i),
-      .tick_i     (tick_i),
-      .pending_o  (lookup_pending[i]),
-      .busy_o     (lookup_busy[i]),
-      .ok_o       (lookup_ok[i]),
-      .job_o      (lookup_job[i]),
-      .fail_o     (lookup_fail[i]),
-      .timeout_o  (lookup_timeout[i])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .timeout_i  (cfg_i.write_wait_timeout),
+        .start_i    (lookup_start[i]),
+        .issue_i    (issue_i && issue_tag_i == ReadTagW'(i)),
+        .rsp_valid_i(meta_rsp_i.valid && meta_rsp_i.tag[ReadTagW-1:0] == ReadTagW'(i)),
+        .status_i   (meta_rsp_i.status),
+        .reason_i   (meta_rsp_i.reason),
+        .page_i     (lookup_page),
+        .tag_i      (MetaTagW'(i)),
+        .wake_i     (meta_wake_i),
+        .tick_i     (tick_i),
+        .pending_o  (lookup_pending[i]),
+        .busy_o     (lookup_busy[i]),
+        .ok_o       (lookup_ok[i]),
+        .job_o      (lookup_job[i]),
+        .fail_o     (lookup_fail[i]),
+        .timeout_o  (lookup_timeout[i])
     );
   end
 
   // Shared events, decoded once
-  logic [ReadTagW-1:0]   near_tag;
-  logic [ReadTagW-1:0]   fwd_tag;
-  logic                  near_error;
-  logic                  fwd_in_range;
+  logic [ReadTagW-1:0] near_tag;
+  logic [ReadTagW-1:0] fwd_tag;
+  logic                near_error;
+  logic                fwd_in_range;
 
   assign near_tag = near_r_i.id[ReadTagW-1:0];
   assign fwd_tag = fwd_i.tag;
@@ -357,11 +360,11 @@ module mtc_host_read
   assign err_page_o = entry_q[near_tag].page;
 
   always_comb begin
-    near_push = 1'b0;
+    near_push     = 1'b0;
     near_push_tag = '0;
     for (int i = 0; i < ReadTrackers; i++) begin
       if (lookup_ok[i] && meta_rsp_i.fields.state == PageNear) begin
-        near_push = 1'b1;
+        near_push     = 1'b1;
         near_push_tag = ReadTagW'(i);
       end
     end
@@ -373,20 +376,20 @@ module mtc_host_read
     logic fwd_hit;
     logic alloc_hit;
 
-    assign near_hit = near_r_valid_i && near_tag == ReadTagW'(i);
-    assign fwd_hit = fwd_write && fwd_tag == ReadTagW'(i);
+    assign near_hit  = near_r_valid_i && near_tag == ReadTagW'(i);
+    assign fwd_hit   = fwd_write && fwd_tag == ReadTagW'(i);
     assign alloc_hit = alloc && alloc_tag == ReadTagW'(i);
 
     always_comb begin
-      entry_d[i] = entry_q[i];
-      lookup_start[i] = 1'b0;
+      entry_d[i]       = entry_q[i];
+      lookup_start[i]  = 1'b0;
       data_done_now[i] = 1'b0;
 
       // Hazards clear as older writes finish
-      entry_d[i].deps = entry_q[i].deps & ~wr_done_i;
+      entry_d[i].deps  = entry_q[i].deps & ~wr_done_i;
       if (entry_q[i].state == RdHazard && entry_d[i].deps == '0) begin
         entry_d[i].state = RdLookup;
-        lookup_start[i] = 1'b1;
+        lookup_start[i]  = 1'b1;
       end
 
       // Same-ID predecessor gone
@@ -397,33 +400,33 @@ module mtc_host_read
 
       // Lookup answers
       if (lookup_ok[i]) begin
-        entry_d[i].state = RdNoData;
+        entry_d[i].state     = RdNoData;
         entry_d[i].data_done = 1'b1;
-        data_done_now[i] = 1'b1;
+        data_done_now[i]     = 1'b1;
         unique case (meta_rsp_i.fields.state)
           PageNear: begin
-            entry_d[i].state = RdNear;
-            entry_d[i].frame = meta_rsp_i.fields.frame;
+            entry_d[i].state     = RdNear;
+            entry_d[i].frame     = meta_rsp_i.fields.frame;
             entry_d[i].data_done = 1'b0;
-            data_done_now[i] = 1'b0;
+            data_done_now[i]     = 1'b0;
           end
           PageZero: begin
-            entry_d[i].resp = RespOkay;
+            entry_d[i].resp   = RespOkay;
             entry_d[i].poison = 1'b0;
           end
           default: begin
-            entry_d[i].resp = RespSlverr;
+            entry_d[i].resp   = RespSlverr;
             entry_d[i].poison = 1'b1;
           end
         endcase
       end
       if (lookup_job[i]) entry_d[i].state = RdJob;
       if (lookup_fail[i] || lookup_timeout[i]) begin
-        entry_d[i].state = RdNoData;
-        entry_d[i].resp = RespSlverr;
-        entry_d[i].poison = 1'b1;
+        entry_d[i].state     = RdNoData;
+        entry_d[i].resp      = RespSlverr;
+        entry_d[i].poison    = 1'b1;
         entry_d[i].data_done = 1'b1;
-        data_done_now[i] = 1'b1;
+        data_done_now[i]     = 1'b1;
       end
 
       // Near R beats land in the next slot
@@ -432,7 +435,7 @@ module mtc_host_read
         if (entry_q[i].near_slot == entry_q[i].start_slot) entry_d[i].start_in = 1'b1;
         if (near_r_i.last) begin
           entry_d[i].data_done = 1'b1;
-          data_done_now[i] = 1'b1;
+          data_done_now[i]     = 1'b1;
         end
         if (near_error) entry_d[i].err_sent = 1'b1;
       end
@@ -443,7 +446,7 @@ module mtc_host_read
         if (fwd_write_index == entry_q[i].start_slot) entry_d[i].start_in = 1'b1;
         if (entry_q[i].lines_in + LineCountW'(1) == entry_q[i].count) begin
           entry_d[i].data_done = 1'b1;
-          data_done_now[i] = 1'b1;
+          data_done_now[i]     = 1'b1;
         end
       end
 
@@ -452,39 +455,39 @@ module mtc_host_read
 
       // New transaction
       if (alloc_hit) begin
-        entry_d[i] = '0;
-        entry_d[i].id = stage_q.id;
-        entry_d[i].page = stage_q.page;
-        entry_d[i].first = stage_q.first;
-        entry_d[i].last = stage_q.last;
-        entry_d[i].count = stage_q.count;
-        entry_d[i].base = slot_base;
-        entry_d[i].near_slot = slot_base;
+        entry_d[i]            = '0;
+        entry_d[i].id         = stage_q.id;
+        entry_d[i].page       = stage_q.page;
+        entry_d[i].first      = stage_q.first;
+        entry_d[i].last       = stage_q.last;
+        entry_d[i].count      = stage_q.count;
+        entry_d[i].base       = slot_base;
+        entry_d[i].near_slot  = slot_base;
         entry_d[i].start_slot = slot_base + (stage_q.start - stage_q.first);
-        entry_d[i].addr = stage_q.addr;
-        entry_d[i].wrap_mask = stage_q.wrap_mask;
-        entry_d[i].size = stage_q.size;
-        entry_d[i].fixed = stage_q.fixed;
-        entry_d[i].len = stage_q.len;
-        entry_d[i].has_pred = pred_found;
-        entry_d[i].pred = pred_tag;
-        entry_d[i].is_tail = 1'b1;
-        entry_d[i].seq = alloc_seq_q;
-        entry_d[i].deps = alloc_deps;
+        entry_d[i].addr       = stage_q.addr;
+        entry_d[i].wrap_mask  = stage_q.wrap_mask;
+        entry_d[i].size       = stage_q.size;
+        entry_d[i].fixed      = stage_q.fixed;
+        entry_d[i].len        = stage_q.len;
+        entry_d[i].has_pred   = pred_found;
+        entry_d[i].pred       = pred_tag;
+        entry_d[i].is_tail    = 1'b1;
+        entry_d[i].seq        = alloc_seq_q;
+        entry_d[i].deps       = alloc_deps;
         if (alloc_decerr) begin
-          entry_d[i].state = RdNoData;
-          entry_d[i].resp = RespDecerr;
+          entry_d[i].state     = RdNoData;
+          entry_d[i].resp      = RespDecerr;
           entry_d[i].data_done = 1'b1;
         end else if (alloc_disabled) begin
-          entry_d[i].state = RdNoData;
-          entry_d[i].resp = RespSlverr;
-          entry_d[i].poison = 1'b1;
+          entry_d[i].state     = RdNoData;
+          entry_d[i].resp      = RespSlverr;
+          entry_d[i].poison    = 1'b1;
           entry_d[i].data_done = 1'b1;
         end else if (alloc_deps != '0) begin
           entry_d[i].state = RdHazard;
         end else begin
           entry_d[i].state = RdLookup;
-          lookup_start[i] = 1'b1;
+          lookup_start[i]  = 1'b1;
         end
       end
     end
@@ -493,12 +496,12 @@ module mtc_host_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < ReadTrackers; i++) entry_q[i] <= '0;
-      stage_q <= '0;
+      stage_q      <= '0;
       stage_deps_q <= '0;
-      alloc_seq_q <= '0;
+      alloc_seq_q  <= '0;
     end else begin
-      entry_q <= entry_d;
-      stage_q <= stage_d;
+      entry_q      <= entry_d;
+      stage_q      <= stage_d;
       stage_deps_q <= stage_deps_d;
       if (alloc) alloc_seq_q <= alloc_seq_q + 1'b1;
     end
@@ -513,29 +516,31 @@ module mtc_host_read
   assign near_ar_frame = near_queue_empty ? meta_rsp_i.fields.frame : entry_q[near_queue_tag].frame;
 
   mtc_fifo #(
-    .Width(ReadTagW),
-    .Depth(ReadTrackers)
+      .Width(ReadTagW),
+      .Depth(ReadTrackers)
   ) u_near_queue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (near_queue_push),
-    .data_i (near_push_tag),
-    .full_o (near_queue_full),
-    .pop_i  (near_queue_pop),
-    .data_o (near_queue_tag),
-    .empty_o(near_queue_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (near_queue_push),
+      .data_i (near_push_tag),
+      .full_o (near_queue_full),
+      .pop_i  (near_queue_pop),
+      .data_o (near_queue_tag),
+      .empty_o(near_queue_empty),
+      .count_o()
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       near_ar_valid_q <= 1'b0;
-      near_ar_q <= '0;
+      near_ar_q       <= '0;
     end else if (near_ar_load) begin
       near_ar_valid_q <= near_queue_pop || near_push;
       near_ar_q.id <= NearIdW'(near_ar_tag);
-      near_ar_q.addr <= frame_line_addr(cfg_i.frame_base, near_ar_frame, entry_q[near_ar_tag].first);
+      near_ar_q.addr <= frame_line_addr(
+          cfg_i.frame_base, near_ar_frame, entry_q[near_ar_tag].first
+      );
       near_ar_q.len <= 8'(entry_q[near_ar_tag].count - LineCountW'(1));
       near_ar_q.size <= SizeLine;
       near_ar_q.burst <= BurstIncr;
@@ -543,7 +548,7 @@ module mtc_host_read
   end
 
   assign near_ar_valid_o = near_ar_valid_q;
-  assign near_ar_o = near_ar_q;
+  assign near_ar_o       = near_ar_q;
 
   // R beats, oldest ready transaction first. Picking by age keeps the slot
   // ring draining in order, which a round robin over tracker numbers does not.
@@ -557,78 +562,78 @@ module mtc_host_read
                              entry_q[i].start_in));
   end
 
-  logic [ReadTagW-1:0] pick_tag;
-  logic                pick_valid;
+  logic [ ReadTagW-1:0] pick_tag;
+  logic                 pick_valid;
   logic [ReadSlots-1:0] slot_filled;
 
   mtc_host_read_data u_data (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .r_valid_o        (r_valid_o),
-    .r_o              (r_o),
-    .r_ready_i        (r_ready_i),
-    .pick_valid_i     (pick_valid),
-    .pick_tag_i       (pick_tag),
-    .pick_take_o      (),
-    .pick_id_i        (entry_q[pick_tag].id),
-    .pick_addr_i      (entry_q[pick_tag].addr),
-    .pick_wrap_mask_i (entry_q[pick_tag].wrap_mask),
-    .pick_size_i      (entry_q[pick_tag].size),
-    .pick_fixed_i     (entry_q[pick_tag].fixed),
-    .pick_len_i       (entry_q[pick_tag].len),
-    .pick_base_i      (entry_q[pick_tag].base),
-    .pick_first_i     (entry_q[pick_tag].first),
-    .pick_start_slot_i(entry_q[pick_tag].start_slot),
-    .pick_no_data_i   (entry_q[pick_tag].state == RdNoData),
-    .pick_resp_i      (entry_q[pick_tag].resp),
-    .pick_poison_i    (entry_q[pick_tag].poison),
-    .release_o        (release_valid),
-    .release_tag_o    (release_tag),
-    .alloc_i          (alloc),
-    .alloc_base_i     (slot_base),
-    .alloc_count_i    (stage_q.count),
-    .near_write_i     (slot_write),
-    .near_index_i     (slot_write_index),
-    .near_data_i      (near_r_i.data),
-    .near_poison_i    (slot_write_poison),
-    .fwd_write_i      (fwd_write),
-    .fwd_index_i      (fwd_write_index),
-    .fwd_data_i       (fwd_i.data),
-    .fwd_poison_i     (fwd_i.poison),
-    .filled_o         (slot_filled)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .r_valid_o        (r_valid_o),
+      .r_o              (r_o),
+      .r_ready_i        (r_ready_i),
+      .pick_valid_i     (pick_valid),
+      .pick_tag_i       (pick_tag),
+      .pick_take_o      (),
+      .pick_id_i        (entry_q[pick_tag].id),
+      .pick_addr_i      (entry_q[pick_tag].addr),
+      .pick_wrap_mask_i (entry_q[pick_tag].wrap_mask),
+      .pick_size_i      (entry_q[pick_tag].size),
+      .pick_fixed_i     (entry_q[pick_tag].fixed),
+      .pick_len_i       (entry_q[pick_tag].len),
+      .pick_base_i      (entry_q[pick_tag].base),
+      .pick_first_i     (entry_q[pick_tag].first),
+      .pick_start_slot_i(entry_q[pick_tag].start_slot),
+      .pick_no_data_i   (entry_q[pick_tag].state == RdNoData),
+      .pick_resp_i      (entry_q[pick_tag].resp),
+      .pick_poison_i    (entry_q[pick_tag].poison),
+      .release_o        (release_valid),
+      .release_tag_o    (release_tag),
+      .alloc_i          (alloc),
+      .alloc_base_i     (slot_base),
+      .alloc_count_i    (stage_q.count),
+      .near_write_i     (slot_write),
+      .near_index_i     (slot_write_index),
+      .near_data_i      (near_r_i.data),
+      .near_poison_i    (slot_write_poison),
+      .fwd_write_i      (fwd_write),
+      .fwd_index_i      (fwd_write_index),
+      .fwd_data_i       (fwd_i.data),
+      .fwd_poison_i     (fwd_i.poison),
+      .filled_o         (slot_filled)
   );
 
   // Replayed lookups go oldest first too, so near reads leave in about the
   // order the ARs came
   mtc_host_oldest #(
-    .N   (ReadTrackers),
-    .AgeW(ReadTagW + 1)
+      .N   (ReadTrackers),
+      .AgeW(ReadTagW + 1)
   ) u_pending_pick (
-    .request_i(lookup_pending),
-    .age_i    (age),
-    .valid_o  (pending_valid_o),
-    .index_o  (pending_tag_o)
+      .request_i(lookup_pending),
+      .age_i    (age),
+      .valid_o  (pending_valid_o),
+      .index_o  (pending_tag_o)
   );
 
   mtc_host_oldest #(
-    .N   (ReadTrackers),
-    .AgeW(ReadTagW + 1)
+      .N   (ReadTrackers),
+      .AgeW(ReadTagW + 1)
   ) u_pick (
-    .request_i(r_eligible),
-    .age_i    (age),
-    .valid_o  (pick_valid),
-    .index_o  (pick_tag)
+      .request_i(r_eligible),
+      .age_i    (age),
+      .valid_o  (pick_valid),
+      .index_o  (pick_tag)
   );
 
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_export
     assign released[i] = release_valid && release_tag == ReadTagW'(i);
     assign hazard_o[i] = entry_q[i].state != RdFree && !entry_q[i].data_done;
-    assign page_o[i] = entry_q[i].page;
-    assign first_o[i] = entry_q[i].first;
-    assign last_o[i] = entry_q[i].last;
-    assign xlat_o[i] = entry_q[i].state == RdNear && !entry_q[i].data_done;
-    assign frame_o[i] = entry_q[i].frame;
-    assign looking[i] = entry_q[i].state == RdLookup;
+    assign page_o[i]   = entry_q[i].page;
+    assign first_o[i]  = entry_q[i].first;
+    assign last_o[i]   = entry_q[i].last;
+    assign xlat_o[i]   = entry_q[i].state == RdNear && !entry_q[i].data_done;
+    assign frame_o[i]  = entry_q[i].frame;
+    assign looking[i]  = entry_q[i].state == RdLookup;
   end
 
   assign done_o = data_done_now;
@@ -650,10 +655,9 @@ module mtc_host_read
   `MTC_ASSERT(ForwardOwned, fwd_i.valid |-> fwd_write, clk_i, rst_ni)
   `MTC_ASSERT(ForwardSlotEmpty, fwd_write |-> !slot_filled[fwd_write_index], clk_i, rst_ni)
   `MTC_ASSERT(NearSlotEmpty, slot_write |-> !slot_filled[slot_write_index], clk_i, rst_ni)
-  `MTC_ASSERT(AnswerWhileLooking, ((lookup_ok | lookup_job | lookup_fail) & ~looking) == '0,
-              clk_i, rst_ni)
-  `MTC_ASSERT(ReadLookupAnswer, meta_rsp_i.valid |-> meta_rsp_i.op == MetaLookupRead, clk_i,
+  `MTC_ASSERT(AnswerWhileLooking, ((lookup_ok | lookup_job | lookup_fail) & ~looking) == '0, clk_i,
               rst_ni)
+  `MTC_ASSERT(ReadLookupAnswer, meta_rsp_i.valid |-> meta_rsp_i.op == MetaLookupRead, clk_i, rst_ni)
   `MTC_ASSERT(ReleaseBusy, release_valid |-> entry_q[release_tag].state != RdFree, clk_i, rst_ni)
   `MTC_ASSERT(AllocFree, alloc |-> !lookup_busy[alloc_tag], clk_i, rst_ni)
   `MTC_ASSERT_STABLE(NearArStable, near_ar_valid_o, near_ar_ready_i, near_ar_o, clk_i, rst_ni)

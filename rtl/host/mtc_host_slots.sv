@@ -5,36 +5,36 @@
 module mtc_host_slots
   import mtc_pkg::*;
 #(
-  parameter int unsigned Slots = 64,
-  parameter int unsigned Frees = 1
+    parameter int unsigned Slots = 64,
+    parameter int unsigned Frees = 1
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  input  logic                                    alloc_i,
-  input  logic [$clog2(Slots):0]                  alloc_count_i,
-  output logic [$clog2(Slots)-1:0]                base_o,
-  output logic [$clog2(Slots):0]                  free_run_o,
-  input  logic [Frees-1:0]                        free_i,
-  input  logic [Frees-1:0][$clog2(Slots)-1:0]     free_base_i,
-  input  logic [Frees-1:0][$clog2(Slots):0]       free_count_i
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        alloc_i,
+    input  logic [  $clog2(Slots):0]                    alloc_count_i,
+    output logic [$clog2(Slots)-1:0]                    base_o,
+    output logic [  $clog2(Slots):0]                    free_run_o,
+    input  logic [        Frees-1:0]                    free_i,
+    input  logic [        Frees-1:0][$clog2(Slots)-1:0] free_base_i,
+    input  logic [        Frees-1:0][  $clog2(Slots):0] free_count_i
 );
   `include "mtc_assert.svh"
 
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned CountW = SlotW + 1;
 
-  logic [Slots-1:0]  busy_q;
-  logic [Slots-1:0]  busy_d;
-  logic [SlotW-1:0]  tail_q;
-  logic [SlotW-1:0]  tail_d;
+  logic [ Slots-1:0] busy_q;
+  logic [ Slots-1:0] busy_d;
+  logic [ SlotW-1:0] tail_q;
+  logic [ SlotW-1:0] tail_d;
   logic [CountW-1:0] free_run_q;
   logic [CountW-1:0] free_run_d;
-  logic [Slots-1:0]  alloc_mask;
-  logic [Slots-1:0]  free_mask;
-  logic [Slots-1:0]  rotated;
+  logic [ Slots-1:0] alloc_mask;
+  logic [ Slots-1:0] free_mask;
+  logic [ Slots-1:0] rotated;
 
   function automatic logic [Slots-1:0] range_mask(input logic [SlotW-1:0] base,
-                                                   input logic [CountW-1:0] count);
+                                                  input logic [CountW-1:0] count);
     logic [Slots-1:0] ones;
     ones = (count >= CountW'(Slots)) ? '1 : ((Slots'(1) << count) - Slots'(1));
     return (ones << base) | (ones >> (CountW'(Slots) - CountW'(base)));
@@ -49,8 +49,8 @@ module mtc_host_slots
     end
   end
 
-  assign busy_d = (busy_q & ~free_mask) | alloc_mask;
-  assign tail_d = alloc_i ? tail_q + alloc_count_i[SlotW-1:0] : tail_q;
+  assign busy_d  = (busy_q & ~free_mask) | alloc_mask;
+  assign tail_d  = alloc_i ? tail_q + alloc_count_i[SlotW-1:0] : tail_q;
 
   // Free run from the new tail, registered so that acceptance reads a flop
   assign rotated = (busy_d >> tail_d) | (busy_d << (CountW'(Slots) - {1'b0, tail_d}));
@@ -64,24 +64,24 @@ module mtc_host_slots
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
-      tail_q <= '0;
+      busy_q     <= '0;
+      tail_q     <= '0;
       free_run_q <= CountW'(Slots);
     end else begin
-      busy_q <= busy_d;
-      tail_q <= tail_d;
+      busy_q     <= busy_d;
+      tail_q     <= tail_d;
       free_run_q <= free_run_d;
     end
   end
 
-  assign base_o = tail_q;
+  assign base_o     = tail_q;
   assign free_run_o = free_run_q;
 
   `MTC_ASSERT(AllocFits, alloc_i |-> alloc_count_i <= free_run_q && alloc_count_i != '0, clk_i,
               rst_ni)
   `MTC_ASSERT(AllocOnlyFree, (alloc_mask & busy_q & ~free_mask) == '0, clk_i, rst_ni)
   `MTC_ASSERT(FreeOnlyBusy, (free_mask & ~busy_q) == '0, clk_i, rst_ni)
-  `MTC_ASSERT(NoDoubleFree, (Frees < 2) || !(free_i[0] && free_i[Frees-1]) ||
-              ((range_mask(free_base_i[0], free_count_i[0]) &
-                range_mask(free_base_i[Frees-1], free_count_i[Frees-1])) == '0), clk_i, rst_ni)
+  `MTC_ASSERT(NoDoubleFree, (Frees < 2) || !(free_i[0] && free_i[Frees-1]) || ((range_mask(
+              free_base_i[0], free_count_i[0]) & range_mask(
+              free_base_i[Frees-1], free_count_i[Frees-1])) == '0), clk_i, rst_ni)
 endmodule

@@ -7,76 +7,76 @@
 module mtc_host_write
   import mtc_pkg::*;
 (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  mtc_cfg_t                             cfg_i,
-  input  logic                                 active_i,
-  input  logic                                 hold_i,
-  output logic                                 stage_valid_o,
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  mtc_cfg_t cfg_i,
+    input  logic     active_i,
+    input  logic     hold_i,
+    output logic     stage_valid_o,
 
-  input  logic                                 aw_valid_i,
-  input  host_ax_t                             aw_i,
-  output logic                                 aw_ready_o,
-  input  logic                                 w_valid_i,
-  input  host_w_t                              w_i,
-  output logic                                 w_ready_o,
-  output logic                                 b_valid_o,
-  output host_b_t                              b_o,
-  input  logic                                 b_ready_i,
+    input  logic     aw_valid_i,
+    input  host_ax_t aw_i,
+    output logic     aw_ready_o,
+    input  logic     w_valid_i,
+    input  host_w_t  w_i,
+    output logic     w_ready_o,
+    output logic     b_valid_o,
+    output host_b_t  b_o,
+    input  logic     b_ready_i,
 
-  // read trackers, for the hazard check
-  input  logic [ReadTrackers-1:0]              rd_hazard_i,
-  input  logic [ReadTrackers-1:0][PageW-1:0]   rd_page_i,
-  input  logic [ReadTrackers-1:0][LineW-1:0]   rd_first_i,
-  input  logic [ReadTrackers-1:0][LineW-1:0]   rd_last_i,
-  input  logic [ReadTrackers-1:0]              rd_done_i,
-  input  logic                                 rd_alloc_i,
-  input  logic [ReadTagW-1:0]                  rd_alloc_tag_i,
-  input  logic [PageW-1:0]                     rd_alloc_page_i,
-  input  logic [LineW-1:0]                     rd_alloc_first_i,
-  input  logic [LineW-1:0]                     rd_alloc_last_i,
+    // read trackers, for the hazard check
+    input logic [ReadTrackers-1:0]            rd_hazard_i,
+    input logic [ReadTrackers-1:0][PageW-1:0] rd_page_i,
+    input logic [ReadTrackers-1:0][LineW-1:0] rd_first_i,
+    input logic [ReadTrackers-1:0][LineW-1:0] rd_last_i,
+    input logic [ReadTrackers-1:0]            rd_done_i,
+    input logic                               rd_alloc_i,
+    input logic [    ReadTagW-1:0]            rd_alloc_tag_i,
+    input logic [       PageW-1:0]            rd_alloc_page_i,
+    input logic [       LineW-1:0]            rd_alloc_first_i,
+    input logic [       LineW-1:0]            rd_alloc_last_i,
 
-  // write trackers, for the read hazard check and the drain queries
-  output logic [WriteTrackers-1:0]             hazard_o,
-  output logic [WriteTrackers-1:0][PageW-1:0]  page_o,
-  output logic [WriteTrackers-1:0][LineW-1:0]  first_o,
-  output logic [WriteTrackers-1:0][LineW-1:0]  last_o,
-  output logic [WriteTrackers-1:0]             done_o,
-  output logic [WriteTrackers-1:0]             xlat_o,
-  output logic [WriteTrackers-1:0][FrameW-1:0] frame_o,
-  output logic                                 alloc_any_o,
-  output logic                                 alloc_o,
-  output logic [WriteTagW-1:0]                 alloc_tag_o,
-  output logic [PageW-1:0]                     alloc_page_o,
-  output logic [LineW-1:0]                     alloc_first_o,
-  output logic [LineW-1:0]                     alloc_last_o,
+    // write trackers, for the read hazard check and the drain queries
+    output logic [WriteTrackers-1:0]             hazard_o,
+    output logic [WriteTrackers-1:0][ PageW-1:0] page_o,
+    output logic [WriteTrackers-1:0][ LineW-1:0] first_o,
+    output logic [WriteTrackers-1:0][ LineW-1:0] last_o,
+    output logic [WriteTrackers-1:0]             done_o,
+    output logic [WriteTrackers-1:0]             xlat_o,
+    output logic [WriteTrackers-1:0][FrameW-1:0] frame_o,
+    output logic                                 alloc_any_o,
+    output logic                                 alloc_o,
+    output logic [    WriteTagW-1:0]             alloc_tag_o,
+    output logic [        PageW-1:0]             alloc_page_o,
+    output logic [        LineW-1:0]             alloc_first_o,
+    output logic [        LineW-1:0]             alloc_last_o,
 
-  // metadata lookups
-  output logic                                 new_lookup_o,
-  output logic [WriteTagW-1:0]                 new_tag_o,
-  output logic [PageW-1:0]                     new_page_o,
-  output logic [LineW-1:0]                     new_first_o,
-  output logic [LineW-1:0]                     new_last_o,
-  output logic [WriteTrackers-1:0]             lookup_pending_o,
-  input  logic                                 issue_i,
-  input  logic [WriteTagW-1:0]                 issue_tag_i,
-  input  meta_rsp_t                            meta_rsp_i,
-  input  meta_wake_t                           meta_wake_i,
-  input  logic                                 tick_i,
+    // metadata lookups
+    output logic                           new_lookup_o,
+    output logic       [    WriteTagW-1:0] new_tag_o,
+    output logic       [        PageW-1:0] new_page_o,
+    output logic       [        LineW-1:0] new_first_o,
+    output logic       [        LineW-1:0] new_last_o,
+    output logic       [WriteTrackers-1:0] lookup_pending_o,
+    input  logic                           issue_i,
+    input  logic       [    WriteTagW-1:0] issue_tag_i,
+    input  meta_rsp_t                      meta_rsp_i,
+    input  meta_wake_t                     meta_wake_i,
+    input  logic                           tick_i,
 
-  output logic                                 near_aw_valid_o,
-  output near_ax_t                             near_aw_o,
-  input  logic                                 near_aw_ready_i,
-  output logic                                 near_w_valid_o,
-  output near_w_t                              near_w_o,
-  input  logic                                 near_w_ready_i,
-  input  logic                                 near_b_valid_i,
-  input  near_b_t                              near_b_i,
+    output logic     near_aw_valid_o,
+    output near_ax_t near_aw_o,
+    input  logic     near_aw_ready_i,
+    output logic     near_w_valid_o,
+    output near_w_t  near_w_o,
+    input  logic     near_w_ready_i,
+    input  logic     near_b_valid_i,
+    input  near_b_t  near_b_i,
 
-  output logic                                 err_slverr_o,
-  output logic                                 err_capacity_o,
-  output logic [PageW-1:0]                     err_slverr_page_o,
-  output logic [PageW-1:0]                     err_capacity_page_o
+    output logic             err_slverr_o,
+    output logic             err_capacity_o,
+    output logic [PageW-1:0] err_slverr_page_o,
+    output logic [PageW-1:0] err_capacity_page_o
 );
   `include "mtc_assert.svh"
 
@@ -138,37 +138,37 @@ module mtc_host_write
 
   // AW decode
   mtc_host_burst u_aw_burst (
-    .addr_i      (aw_i.addr[11:0]),
-    .len_i       (aw_i.len),
-    .size_i      (aw_i.size),
-    .burst_i     (aw_i.burst),
-    .size_o      (decoded.size),
-    .fixed_o     (decoded.fixed),
-    .wrap_mask_o (decoded.wrap_mask),
-    .first_line_o(decoded.first),
-    .last_line_o (decoded.last),
-    .start_line_o(decoded.start),
-    .line_count_o(decoded.count)
+      .addr_i      (aw_i.addr[11:0]),
+      .len_i       (aw_i.len),
+      .size_i      (aw_i.size),
+      .burst_i     (aw_i.burst),
+      .size_o      (decoded.size),
+      .fixed_o     (decoded.fixed),
+      .wrap_mask_o (decoded.wrap_mask),
+      .first_line_o(decoded.first),
+      .last_line_o (decoded.last),
+      .start_line_o(decoded.start),
+      .line_count_o(decoded.count)
   );
 
   assign decoded.valid = 1'b1;
-  assign decoded.id = aw_i.id;
-  assign decoded.page = aw_i.addr[HostAddrW-1:12];
-  assign decoded.addr = aw_i.addr[11:0];
-  assign decoded.len = aw_i.len;
+  assign decoded.id    = aw_i.id;
+  assign decoded.page  = aw_i.addr[HostAddrW-1:12];
+  assign decoded.addr  = aw_i.addr[11:0];
+  assign decoded.len   = aw_i.len;
 
   logic                     alloc;
   logic                     aw_taken;
   logic                     tracker_free;
-  logic [WriteTagW-1:0]     alloc_tag;
-  logic [LineW-1:0]         slot_base;
-  logic [LineCountW-1:0]    slot_free_run;
+  logic [    WriteTagW-1:0] alloc_tag;
+  logic [        LineW-1:0] slot_base;
+  logic [   LineCountW-1:0] slot_free_run;
   logic                     alloc_decerr;
   logic                     alloc_disabled;
-  logic [ReadTrackers-1:0]  alloc_read_deps;
+  logic [ ReadTrackers-1:0] alloc_read_deps;
   logic [WriteTrackers-1:0] alloc_write_deps;
   logic                     pred_found;
-  logic [WriteTagW-1:0]     pred_tag;
+  logic [    WriteTagW-1:0] pred_tag;
   logic [WriteTrackers-1:0] lookup_start;
   logic [WriteTrackers-1:0] lookup_busy;
   logic [WriteTrackers-1:0] lookup_ok;
@@ -179,34 +179,34 @@ module mtc_host_write
   logic [WriteTrackers-1:0] released;
   logic [WriteTrackers-1:0] looking;
   logic                     release_valid;
-  logic [WriteTagW-1:0]     release_tag;
+  logic [    WriteTagW-1:0] release_tag;
 
   function automatic logic overlaps(input logic [LineW-1:0] a_first, input logic [LineW-1:0] a_last,
-                                    input logic [LineW-1:0] b_first, input logic [LineW-1:0] b_last);
+                                    input logic [LineW-1:0] b_first,
+                                    input logic [LineW-1:0] b_last);
     return !(a_last < b_first || b_last < a_first);
   endfunction
 
   always_comb begin
     tracker_free = 1'b0;
-    alloc_tag = '0;
+    alloc_tag    = '0;
     for (int i = WriteTrackers - 1; i >= 0; i--) begin
       if (entry_q[i].state == WrFree) begin
         tracker_free = 1'b1;
-        alloc_tag = WriteTagW'(i);
+        alloc_tag    = WriteTagW'(i);
       end
     end
   end
 
-  assign alloc = stage_q.valid && tracker_free && !hold_i;
-  assign stage_valid_o = stage_q.valid;
-  assign alloc_any_o = alloc;
-  assign aw_ready_o = active_i && (!stage_q.valid || alloc);
-  assign aw_taken = aw_valid_i && aw_ready_o;
-  assign stage_d = aw_taken ? decoded :
-                   (alloc ? '0 : stage_q);
+  assign alloc          = stage_q.valid && tracker_free && !hold_i;
+  assign stage_valid_o  = stage_q.valid;
+  assign alloc_any_o    = alloc;
+  assign aw_ready_o     = active_i && (!stage_q.valid || alloc);
+  assign aw_taken       = aw_valid_i && aw_ready_o;
+  assign stage_d        = aw_taken ? decoded : (alloc ? '0 : stage_q);
 
   // A disabled block answers SLVERR even outside the page count
-  assign alloc_decerr = cfg_i.enable && ({1'b0, stage_q.page} >= cfg_i.page_count);
+  assign alloc_decerr   = cfg_i.enable && ({1'b0, stage_q.page} >= cfg_i.page_count);
   assign alloc_disabled = !cfg_i.enable;
 
   // Older overlapping reads and writes. The AW is compared with every tracker
@@ -214,66 +214,71 @@ module mtc_host_write
   // cycle, which is older. The staged sets then lose finished transactions
   // and gain a read allocated while the AW waits. A read allocated in the
   // same cycle as the write is younger and is left out.
-  logic [ReadTrackers-1:0]  accept_read_deps;
+  logic [ ReadTrackers-1:0] accept_read_deps;
   logic [WriteTrackers-1:0] accept_write_deps;
-  logic [ReadTrackers-1:0]  stage_read_deps_q;
-  logic [ReadTrackers-1:0]  stage_read_deps_d;
+  logic [ ReadTrackers-1:0] stage_read_deps_q;
+  logic [ ReadTrackers-1:0] stage_read_deps_d;
   logic [WriteTrackers-1:0] stage_write_deps_q;
   logic [WriteTrackers-1:0] stage_write_deps_d;
-  logic [ReadTrackers-1:0]  staged_read_deps;
+  logic [ ReadTrackers-1:0] staged_read_deps;
   logic [WriteTrackers-1:0] staged_write_deps;
 
   always_comb begin
-    accept_read_deps = '0;
+    accept_read_deps  = '0;
     accept_write_deps = '0;
     for (int r = 0; r < ReadTrackers; r++) begin
-      if (rd_hazard_i[r] && !rd_done_i[r] && rd_page_i[r] == decoded.page &&
-          overlaps(rd_first_i[r], rd_last_i[r], decoded.first, decoded.last)) begin
+      if (rd_hazard_i[r] && !rd_done_i[r] && rd_page_i[r] == decoded.page && overlaps(
+              rd_first_i[r], rd_last_i[r], decoded.first, decoded.last
+          )) begin
         accept_read_deps[r] = 1'b1;
       end
     end
-    if (rd_alloc_i && rd_alloc_page_i == decoded.page &&
-        overlaps(rd_alloc_first_i, rd_alloc_last_i, decoded.first, decoded.last)) begin
+    if (rd_alloc_i && rd_alloc_page_i == decoded.page && overlaps(
+            rd_alloc_first_i, rd_alloc_last_i, decoded.first, decoded.last
+        )) begin
       accept_read_deps[rd_alloc_tag_i] = 1'b1;
     end
     for (int w = 0; w < WriteTrackers; w++) begin
-      if (hazard_o[w] && !done_o[w] && entry_q[w].page == decoded.page &&
-          overlaps(entry_q[w].first, entry_q[w].last, decoded.first, decoded.last)) begin
+      if (hazard_o[w] && !done_o[w] && entry_q[w].page == decoded.page && overlaps(
+              entry_q[w].first, entry_q[w].last, decoded.first, decoded.last
+          )) begin
         accept_write_deps[w] = 1'b1;
       end
     end
-    if (alloc_o && stage_q.page == decoded.page &&
-        overlaps(stage_q.first, stage_q.last, decoded.first, decoded.last)) begin
+    if (alloc_o && stage_q.page == decoded.page && overlaps(
+            stage_q.first, stage_q.last, decoded.first, decoded.last
+        )) begin
       accept_write_deps[alloc_tag] = 1'b1;
     end
   end
 
   always_comb begin
-    staged_read_deps = stage_read_deps_q & ~rd_done_i;
+    staged_read_deps  = stage_read_deps_q & ~rd_done_i;
     staged_write_deps = stage_write_deps_q & ~done_o;
-    alloc_read_deps = staged_read_deps;
-    alloc_write_deps = staged_write_deps;
+    alloc_read_deps   = staged_read_deps;
+    alloc_write_deps  = staged_write_deps;
     if (alloc_decerr || alloc_disabled) begin
-      alloc_read_deps = '0;
+      alloc_read_deps  = '0;
       alloc_write_deps = '0;
     end
-    if (rd_alloc_i && rd_alloc_page_i == stage_q.page &&
-        overlaps(rd_alloc_first_i, rd_alloc_last_i, stage_q.first, stage_q.last)) begin
+    if (rd_alloc_i && rd_alloc_page_i == stage_q.page && overlaps(
+            rd_alloc_first_i, rd_alloc_last_i, stage_q.first, stage_q.last
+        )) begin
       staged_read_deps[rd_alloc_tag_i] = 1'b1;
     end
   end
 
-  assign stage_read_deps_d = aw_taken ? accept_read_deps : (alloc ? '0 : staged_read_deps);
+  assign stage_read_deps_d  = aw_taken ? accept_read_deps : (alloc ? '0 : staged_read_deps);
   assign stage_write_deps_d = aw_taken ? accept_write_deps : (alloc ? '0 : staged_write_deps);
 
   always_comb begin
     pred_found = 1'b0;
-    pred_tag = '0;
+    pred_tag   = '0;
     for (int i = 0; i < WriteTrackers; i++) begin
       if (entry_q[i].state != WrFree && entry_q[i].is_tail && !released[i] &&
           entry_q[i].id == stage_q.id) begin
         pred_found = 1'b1;
-        pred_tag = WriteTagW'(i);
+        pred_tag   = WriteTagW'(i);
       end
     end
   end
@@ -295,13 +300,13 @@ module mtc_host_write
   // Slots are taken when the W beats of a write start, and go back after the
   // last near W beat, or once a write without memory access has all its W
   // beats
-  logic                 near_release;
-  logic                 slot_alloc;
-  logic [WriteTagW-1:0] head_tag;
-  logic [WriteTagW-1:0] near_release_tag;
+  logic                     near_release;
+  logic                     slot_alloc;
+  logic [    WriteTagW-1:0] head_tag;
+  logic [    WriteTagW-1:0] near_release_tag;
   logic [WriteTrackers-1:0] drop_ready;
-  logic                 drop_valid;
-  logic [WriteTagW-1:0] drop_tag;
+  logic                     drop_valid;
+  logic [    WriteTagW-1:0] drop_tag;
 
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_drop
     assign drop_ready[i] = entry_q[i].state == WrNoData && entry_q[i].w_done &&
@@ -310,28 +315,28 @@ module mtc_host_write
 
   always_comb begin
     drop_valid = 1'b0;
-    drop_tag = '0;
+    drop_tag   = '0;
     for (int i = WriteTrackers - 1; i >= 0; i--) begin
       if (drop_ready[i]) begin
         drop_valid = 1'b1;
-        drop_tag = WriteTagW'(i);
+        drop_tag   = WriteTagW'(i);
       end
     end
   end
 
   mtc_host_slots #(
-    .Slots(WriteSlots),
-    .Frees(2)
+      .Slots(WriteSlots),
+      .Frees(2)
   ) u_slots (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .alloc_i      (slot_alloc),
-    .alloc_count_i(entry_q[head_tag].count),
-    .base_o       (slot_base),
-    .free_run_o   (slot_free_run),
-    .free_i       ({drop_valid, near_release}),
-    .free_base_i  ({entry_q[drop_tag].base, entry_q[near_release_tag].base}),
-    .free_count_i ({entry_q[drop_tag].count, entry_q[near_release_tag].count})
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (slot_alloc),
+      .alloc_count_i(entry_q[head_tag].count),
+      .base_o       (slot_base),
+      .free_run_o   (slot_free_run),
+      .free_i       ({drop_valid, near_release}),
+      .free_base_i  ({entry_q[drop_tag].base, entry_q[near_release_tag].base}),
+      .free_count_i ({entry_q[drop_tag].count, entry_q[near_release_tag].count})
   );
 
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_lookup
@@ -340,37 +345,37 @@ module mtc_host_write
     assign lookup_page = (alloc && alloc_tag == WriteTagW'(i)) ? stage_q.page : entry_q[i].page;
 
     mtc_host_lookup #(
-      .IsWrite(1'b1)
+        .IsWrite(1'b1)
     ) u_lookup (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .timeout_i  (cfg_i.write_wait_timeout),
-      .start_i    (lookup_start[i]),
-      .issue_i    (issue_i && issue_tag_i == WriteTagW'(i)),
-      .rsp_valid_i(meta_rsp_i.valid && meta_rsp_i.tag[WriteTagW-1:0] == WriteTagW'(i)),
-      .status_i   (meta_rsp_i.status),
-      .reason_i   (meta_rsp_i.reason),
-      .page_i     (lookup_page),
-      .tag_i      ({1'b1, (MetaTagW - 1)'(i)}),
-      .wake_i     (meta_wake_i),
-      .tick_i     (tick_i),
-      .pending_o  (lookup_pending_o[i]),
-      .busy_o     (lookup_busy[i]),
-      .ok_o       (lookup_ok[i]),
-      .job_o      (lookup_job[i]),
-      .fail_o     (lookup_fail[i]),
-      .timeout_o  (lookup_timeout[i])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .timeout_i  (cfg_i.write_wait_timeout),
+        .start_i    (lookup_start[i]),
+        .issue_i    (issue_i && issue_tag_i == WriteTagW'(i)),
+        .rsp_valid_i(meta_rsp_i.valid && meta_rsp_i.tag[WriteTagW-1:0] == WriteTagW'(i)),
+        .status_i   (meta_rsp_i.status),
+        .reason_i   (meta_rsp_i.reason),
+        .page_i     (lookup_page),
+        .tag_i      ({1'b1, (MetaTagW - 1)'(i)}),
+        .wake_i     (meta_wake_i),
+        .tick_i     (tick_i),
+        .pending_o  (lookup_pending_o[i]),
+        .busy_o     (lookup_busy[i]),
+        .ok_o       (lookup_ok[i]),
+        .job_o      (lookup_job[i]),
+        .fail_o     (lookup_fail[i]),
+        .timeout_o  (lookup_timeout[i])
     );
   end
 
   // Near AW issue
-  logic [WriteTrackers-1:0] issue_ready;
-  logic                     aw_pick_valid;
-  logic [WriteTagW-1:0]     aw_pick_tag;
-  logic                     aw_load;
-  logic                     near_aw_valid_q;
-  near_ax_t                 near_aw_q;
-  logic                     aw_sent;
+  logic     [WriteTrackers-1:0] issue_ready;
+  logic                         aw_pick_valid;
+  logic     [    WriteTagW-1:0] aw_pick_tag;
+  logic                         aw_load;
+  logic                         near_aw_valid_q;
+  near_ax_t                     near_aw_q;
+  logic                         aw_sent;
 
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_issue
     assign issue_ready[i] = entry_q[i].state == WrNear && entry_q[i].w_done;
@@ -380,25 +385,26 @@ module mtc_host_write
   assign aw_sent = near_aw_valid_q && near_aw_ready_i;
 
   mtc_host_pick #(
-    .N(WriteTrackers)
+      .N(WriteTrackers)
   ) u_aw_pick (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .request_i(issue_ready),
-    .take_i   (aw_load && aw_pick_valid),
-    .valid_o  (aw_pick_valid),
-    .index_o  (aw_pick_tag)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(issue_ready),
+      .take_i   (aw_load && aw_pick_valid),
+      .valid_o  (aw_pick_valid),
+      .index_o  (aw_pick_tag)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       near_aw_valid_q <= 1'b0;
-      near_aw_q <= '0;
+      near_aw_q       <= '0;
     end else if (aw_load) begin
       near_aw_valid_q <= aw_pick_valid;
       near_aw_q.id <= NearIdW'(aw_pick_tag);
-      near_aw_q.addr <= frame_line_addr(cfg_i.frame_base, entry_q[aw_pick_tag].frame,
-                                        entry_q[aw_pick_tag].first);
+      near_aw_q.addr <= frame_line_addr(
+          cfg_i.frame_base, entry_q[aw_pick_tag].frame, entry_q[aw_pick_tag].first
+      );
       near_aw_q.len <= 8'(entry_q[aw_pick_tag].count - LineCountW'(1));
       near_aw_q.size <= SizeLine;
       near_aw_q.burst <= BurstIncr;
@@ -406,7 +412,7 @@ module mtc_host_write
   end
 
   assign near_aw_valid_o = near_aw_valid_q;
-  assign near_aw_o = near_aw_q;
+  assign near_aw_o       = near_aw_q;
 
   // Data buffer
   logic [WriteTagW-1:0] near_head_tag;
@@ -414,46 +420,46 @@ module mtc_host_write
   logic [WriteTagW-1:0] w_done_tag;
 
   mtc_host_write_data u_data (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .active_i          (active_i),
-    .w_valid_i         (w_valid_i),
-    .w_i               (w_i),
-    .w_ready_o         (w_ready_o),
-    .alloc_i           (alloc),
-    .alloc_tag_i       (alloc_tag),
-    .head_tag_o        (head_tag),
-    .head_count_i      (entry_q[head_tag].count),
-    .slot_base_i       (slot_base),
-    .slot_free_run_i   (slot_free_run),
-    .slot_alloc_o      (slot_alloc),
-    .head_addr_i       (entry_q[head_tag].addr),
-    .head_wrap_mask_i  (entry_q[head_tag].wrap_mask),
-    .head_size_i       (entry_q[head_tag].size),
-    .head_fixed_i      (entry_q[head_tag].fixed),
-    .head_len_i        (entry_q[head_tag].len),
-    .head_first_i      (entry_q[head_tag].first),
-    .w_done_o          (w_done),
-    .w_done_tag_o      (w_done_tag),
-    .aw_sent_i         (aw_sent),
-    .aw_sent_tag_i     (near_aw_q.id[WriteTagW-1:0]),
-    .near_head_tag_o   (near_head_tag),
-    .near_head_base_i  (entry_q[near_head_tag].base),
-    .near_head_count_i (entry_q[near_head_tag].count),
-    .near_w_valid_o    (near_w_valid_o),
-    .near_w_o          (near_w_o),
-    .near_w_ready_i    (near_w_ready_i),
-    .near_release_o    (near_release),
-    .near_release_tag_o(near_release_tag)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .active_i          (active_i),
+      .w_valid_i         (w_valid_i),
+      .w_i               (w_i),
+      .w_ready_o         (w_ready_o),
+      .alloc_i           (alloc),
+      .alloc_tag_i       (alloc_tag),
+      .head_tag_o        (head_tag),
+      .head_count_i      (entry_q[head_tag].count),
+      .slot_base_i       (slot_base),
+      .slot_free_run_i   (slot_free_run),
+      .slot_alloc_o      (slot_alloc),
+      .head_addr_i       (entry_q[head_tag].addr),
+      .head_wrap_mask_i  (entry_q[head_tag].wrap_mask),
+      .head_size_i       (entry_q[head_tag].size),
+      .head_fixed_i      (entry_q[head_tag].fixed),
+      .head_len_i        (entry_q[head_tag].len),
+      .head_first_i      (entry_q[head_tag].first),
+      .w_done_o          (w_done),
+      .w_done_tag_o      (w_done_tag),
+      .aw_sent_i         (aw_sent),
+      .aw_sent_tag_i     (near_aw_q.id[WriteTagW-1:0]),
+      .near_head_tag_o   (near_head_tag),
+      .near_head_base_i  (entry_q[near_head_tag].base),
+      .near_head_count_i (entry_q[near_head_tag].count),
+      .near_w_valid_o    (near_w_valid_o),
+      .near_w_o          (near_w_o),
+      .near_w_ready_i    (near_w_ready_i),
+      .near_release_o    (near_release),
+      .near_release_tag_o(near_release_tag)
   );
 
   // B answers
-  logic [WriteTrackers-1:0] b_ready;
-  logic                     b_pick_valid;
-  logic [WriteTagW-1:0]     b_pick_tag;
-  logic                     b_load;
-  logic                     b_valid_q;
-  host_b_t                  b_q;
+  logic    [WriteTrackers-1:0] b_ready;
+  logic                        b_pick_valid;
+  logic    [    WriteTagW-1:0] b_pick_tag;
+  logic                        b_load;
+  logic                        b_valid_q;
+  host_b_t                     b_q;
 
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_b
     assign b_ready[i] = !entry_q[i].has_pred &&
@@ -461,34 +467,34 @@ module mtc_host_write
                          (entry_q[i].state == WrNoData && entry_q[i].slots_freed));
   end
 
-  assign b_load = !b_valid_q || b_ready_i;
+  assign b_load        = !b_valid_q || b_ready_i;
   assign release_valid = b_load && b_pick_valid;
-  assign release_tag = b_pick_tag;
+  assign release_tag   = b_pick_tag;
 
   mtc_host_pick #(
-    .N(WriteTrackers)
+      .N(WriteTrackers)
   ) u_b_pick (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .request_i(b_ready),
-    .take_i   (release_valid),
-    .valid_o  (b_pick_valid),
-    .index_o  (b_pick_tag)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(b_ready),
+      .take_i   (release_valid),
+      .valid_o  (b_pick_valid),
+      .index_o  (b_pick_tag)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
-      b_q <= '0;
+      b_q       <= '0;
     end else if (b_load) begin
       b_valid_q <= b_pick_valid;
-      b_q.id <= entry_q[b_pick_tag].id;
-      b_q.resp <= entry_q[b_pick_tag].resp;
+      b_q.id    <= entry_q[b_pick_tag].id;
+      b_q.resp  <= entry_q[b_pick_tag].resp;
     end
   end
 
   assign b_valid_o = b_valid_q;
-  assign b_o = b_q;
+  assign b_o       = b_q;
 
   // Writes that can no longer change memory
   always_comb begin
@@ -500,16 +506,16 @@ module mtc_host_write
   // Error reports
   logic [WriteTagW-1:0] near_b_tag;
 
-  assign near_b_tag = near_b_i.id[WriteTagW-1:0];
-  assign err_slverr_o = near_b_valid_i && near_b_i.resp[1];
+  assign near_b_tag        = near_b_i.id[WriteTagW-1:0];
+  assign err_slverr_o      = near_b_valid_i && near_b_i.resp[1];
   assign err_slverr_page_o = entry_q[near_b_tag].page;
 
   always_comb begin
-    err_capacity_o = 1'b0;
+    err_capacity_o      = 1'b0;
     err_capacity_page_o = '0;
     for (int i = 0; i < WriteTrackers; i++) begin
       if (lookup_timeout[i]) begin
-        err_capacity_o = 1'b1;
+        err_capacity_o      = 1'b1;
         err_capacity_page_o = entry_q[i].page;
       end
     end
@@ -520,19 +526,19 @@ module mtc_host_write
     logic b_hit;
     logic alloc_hit;
 
-    assign b_hit = near_b_valid_i && near_b_tag == WriteTagW'(i);
+    assign b_hit     = near_b_valid_i && near_b_tag == WriteTagW'(i);
     assign alloc_hit = alloc && alloc_tag == WriteTagW'(i);
 
     always_comb begin
-      entry_d[i] = entry_q[i];
-      lookup_start[i] = 1'b0;
+      entry_d[i]            = entry_q[i];
+      lookup_start[i]       = 1'b0;
 
-      entry_d[i].read_deps = entry_q[i].read_deps & ~rd_done_i;
+      entry_d[i].read_deps  = entry_q[i].read_deps & ~rd_done_i;
       entry_d[i].write_deps = entry_q[i].write_deps & ~done_o;
       if (entry_q[i].state == WrHazard && entry_d[i].read_deps == '0 &&
           entry_d[i].write_deps == '0) begin
         entry_d[i].state = WrLookup;
-        lookup_start[i] = 1'b1;
+        lookup_start[i]  = 1'b1;
       end
 
       if (entry_q[i].has_pred && release_valid && entry_q[i].pred == release_tag) begin
@@ -545,14 +551,14 @@ module mtc_host_write
           entry_d[i].state = WrNear;
           entry_d[i].frame = meta_rsp_i.fields.frame;
         end else begin
-          entry_d[i].state = WrNoData;
-          entry_d[i].resp = RespSlverr;
+          entry_d[i].state    = WrNoData;
+          entry_d[i].resp     = RespSlverr;
           entry_d[i].finished = 1'b1;
         end
       end
       if (lookup_job[i] || lookup_fail[i] || lookup_timeout[i]) begin
-        entry_d[i].state = WrNoData;
-        entry_d[i].resp = RespSlverr;
+        entry_d[i].state    = WrNoData;
+        entry_d[i].resp     = RespSlverr;
         entry_d[i].finished = 1'b1;
       end
 
@@ -563,7 +569,7 @@ module mtc_host_write
 
       // Near B
       if (b_hit) begin
-        entry_d[i].state = WrDone;
+        entry_d[i].state    = WrDone;
         entry_d[i].finished = 1'b1;
         if (near_b_i.resp[1]) entry_d[i].resp = RespSlverr;
       end
@@ -571,35 +577,35 @@ module mtc_host_write
       if (released[i]) entry_d[i] = '0;
 
       if (alloc_hit) begin
-        entry_d[i] = '0;
-        entry_d[i].id = stage_q.id;
-        entry_d[i].page = stage_q.page;
-        entry_d[i].first = stage_q.first;
-        entry_d[i].last = stage_q.last;
-        entry_d[i].count = stage_q.count;
-        entry_d[i].addr = stage_q.addr;
-        entry_d[i].wrap_mask = stage_q.wrap_mask;
-        entry_d[i].size = stage_q.size;
-        entry_d[i].fixed = stage_q.fixed;
-        entry_d[i].len = stage_q.len;
-        entry_d[i].has_pred = pred_found;
-        entry_d[i].pred = pred_tag;
-        entry_d[i].is_tail = 1'b1;
-        entry_d[i].read_deps = alloc_read_deps;
+        entry_d[i]            = '0;
+        entry_d[i].id         = stage_q.id;
+        entry_d[i].page       = stage_q.page;
+        entry_d[i].first      = stage_q.first;
+        entry_d[i].last       = stage_q.last;
+        entry_d[i].count      = stage_q.count;
+        entry_d[i].addr       = stage_q.addr;
+        entry_d[i].wrap_mask  = stage_q.wrap_mask;
+        entry_d[i].size       = stage_q.size;
+        entry_d[i].fixed      = stage_q.fixed;
+        entry_d[i].len        = stage_q.len;
+        entry_d[i].has_pred   = pred_found;
+        entry_d[i].pred       = pred_tag;
+        entry_d[i].is_tail    = 1'b1;
+        entry_d[i].read_deps  = alloc_read_deps;
         entry_d[i].write_deps = alloc_write_deps;
         if (alloc_decerr) begin
-          entry_d[i].state = WrNoData;
-          entry_d[i].resp = RespDecerr;
+          entry_d[i].state    = WrNoData;
+          entry_d[i].resp     = RespDecerr;
           entry_d[i].finished = 1'b1;
         end else if (alloc_disabled) begin
-          entry_d[i].state = WrNoData;
-          entry_d[i].resp = RespSlverr;
+          entry_d[i].state    = WrNoData;
+          entry_d[i].resp     = RespSlverr;
           entry_d[i].finished = 1'b1;
         end else if (alloc_read_deps != '0 || alloc_write_deps != '0) begin
           entry_d[i].state = WrHazard;
         end else begin
           entry_d[i].state = WrLookup;
-          lookup_start[i] = 1'b1;
+          lookup_start[i]  = 1'b1;
         end
       end
     end
@@ -608,26 +614,26 @@ module mtc_host_write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < WriteTrackers; i++) entry_q[i] <= '0;
-      stage_q <= '0;
-      stage_read_deps_q <= '0;
+      stage_q            <= '0;
+      stage_read_deps_q  <= '0;
       stage_write_deps_q <= '0;
     end else begin
-      entry_q <= entry_d;
-      stage_q <= stage_d;
-      stage_read_deps_q <= stage_read_deps_d;
+      entry_q            <= entry_d;
+      stage_q            <= stage_d;
+      stage_read_deps_q  <= stage_read_deps_d;
       stage_write_deps_q <= stage_write_deps_d;
     end
   end
 
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_export
     assign released[i] = release_valid && release_tag == WriteTagW'(i);
-    assign looking[i] = entry_q[i].state == WrLookup;
+    assign looking[i]  = entry_q[i].state == WrLookup;
     assign hazard_o[i] = entry_q[i].state != WrFree && !entry_q[i].finished;
-    assign page_o[i] = entry_q[i].page;
-    assign first_o[i] = entry_q[i].first;
-    assign last_o[i] = entry_q[i].last;
-    assign xlat_o[i] = entry_q[i].state == WrNear || entry_q[i].state == WrIssued;
-    assign frame_o[i] = entry_q[i].frame;
+    assign page_o[i]   = entry_q[i].page;
+    assign first_o[i]  = entry_q[i].first;
+    assign last_o[i]   = entry_q[i].last;
+    assign xlat_o[i]   = entry_q[i].state == WrNear || entry_q[i].state == WrIssued;
+    assign frame_o[i]  = entry_q[i].frame;
   end
 
   assign done_o = finished_now;
@@ -642,10 +648,10 @@ module mtc_host_write
     end
   end
 
-  `MTC_ASSERT(TrackerCountInRange, busy_count <= ($bits(busy_count))'(WriteTrackers), clk_i,
+  `MTC_ASSERT(TrackerCountInRange, busy_count <= ($bits(busy_count))'(WriteTrackers), clk_i, rst_ni)
+  `MTC_ASSERT(AnswerWhileLooking,
+              ((lookup_ok | lookup_job | lookup_fail | lookup_timeout) & ~looking) == '0, clk_i,
               rst_ni)
-  `MTC_ASSERT(AnswerWhileLooking, ((lookup_ok | lookup_job | lookup_fail | lookup_timeout) &
-              ~looking) == '0, clk_i, rst_ni)
   `MTC_ASSERT(NearBOwned, near_b_valid_i |-> entry_q[near_b_i.id[WriteTagW-1:0]].state == WrIssued,
               clk_i, rst_ni)
   `MTC_ASSERT(WriteLookupAnswer, meta_rsp_i.valid |-> meta_rsp_i.op == MetaLookupWrite, clk_i,

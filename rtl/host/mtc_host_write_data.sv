@@ -7,43 +7,43 @@
 module mtc_host_write_data
   import mtc_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  active_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic active_i,
 
-  input  logic                  w_valid_i,
-  input  host_w_t               w_i,
-  output logic                  w_ready_o,
+    input  logic    w_valid_i,
+    input  host_w_t w_i,
+    output logic    w_ready_o,
 
-  input  logic                  alloc_i,
-  input  logic [WriteTagW-1:0]  alloc_tag_i,
+    input logic                 alloc_i,
+    input logic [WriteTagW-1:0] alloc_tag_i,
 
-  // transaction at the head of the W order, and its slots
-  output logic [WriteTagW-1:0]  head_tag_o,
-  input  logic [LineCountW-1:0] head_count_i,
-  input  logic [LineW-1:0]      slot_base_i,
-  input  logic [LineCountW-1:0] slot_free_run_i,
-  output logic                  slot_alloc_o,
-  input  logic [11:0]           head_addr_i,
-  input  logic [11:0]           head_wrap_mask_i,
-  input  logic [2:0]            head_size_i,
-  input  logic                  head_fixed_i,
-  input  logic [7:0]            head_len_i,
-  input  logic [LineW-1:0]      head_first_i,
-  output logic                  w_done_o,
-  output logic [WriteTagW-1:0]  w_done_tag_o,
+    // transaction at the head of the W order, and its slots
+    output logic [ WriteTagW-1:0] head_tag_o,
+    input  logic [LineCountW-1:0] head_count_i,
+    input  logic [     LineW-1:0] slot_base_i,
+    input  logic [LineCountW-1:0] slot_free_run_i,
+    output logic                  slot_alloc_o,
+    input  logic [          11:0] head_addr_i,
+    input  logic [          11:0] head_wrap_mask_i,
+    input  logic [           2:0] head_size_i,
+    input  logic                  head_fixed_i,
+    input  logic [           7:0] head_len_i,
+    input  logic [     LineW-1:0] head_first_i,
+    output logic                  w_done_o,
+    output logic [ WriteTagW-1:0] w_done_tag_o,
 
-  // near W, in the order of the near AW handshakes
-  input  logic                  aw_sent_i,
-  input  logic [WriteTagW-1:0]  aw_sent_tag_i,
-  output logic [WriteTagW-1:0]  near_head_tag_o,
-  input  logic [LineW-1:0]      near_head_base_i,
-  input  logic [LineCountW-1:0] near_head_count_i,
-  output logic                  near_w_valid_o,
-  output near_w_t               near_w_o,
-  input  logic                  near_w_ready_i,
-  output logic                  near_release_o,
-  output logic [WriteTagW-1:0]  near_release_tag_o
+    // near W, in the order of the near AW handshakes
+    input  logic                     aw_sent_i,
+    input  logic    [ WriteTagW-1:0] aw_sent_tag_i,
+    output logic    [ WriteTagW-1:0] near_head_tag_o,
+    input  logic    [     LineW-1:0] near_head_base_i,
+    input  logic    [LineCountW-1:0] near_head_count_i,
+    output logic                     near_w_valid_o,
+    output near_w_t                  near_w_o,
+    input  logic                     near_w_ready_i,
+    output logic                     near_release_o,
+    output logic    [ WriteTagW-1:0] near_release_tag_o
 );
   `include "mtc_assert.svh"
 
@@ -73,31 +73,31 @@ module mtc_host_write_data
     logic [LineW-1:0]     beats_left;
   } near_burst_t;
 
-  host_burst_t          host_q;
-  host_burst_t          host_d;
-  near_burst_t          near_q;
-  near_burst_t          near_d;
-  logic                 order_empty;
-  logic                 order_full;
-  logic                 order_pop;
-  logic                 sent_empty;
-  logic                 sent_full;
-  logic                 sent_pop;
-  logic [WriteSlots-1:0] touched_q;
-  logic [WriteSlots-1:0] alloc_mask;
-  logic                 w_take;
-  logic [LineW-1:0]     w_slot;
-  logic [11:0]          w_next;
-  logic                 near_advance;
-  logic                 near_issue;
-  logic                 near_last;
-  logic [LineW-1:0]     near_slot;
-  logic                 near_valid_q;
-  logic                 near_last_q;
-  logic [Lanes-1:0]     lane_write;
-  slot_line_t           slot_in;
-  slot_line_t           slot_mask;
-  slot_line_t           slot_out;
+  host_burst_t                  host_q;
+  host_burst_t                  host_d;
+  near_burst_t                  near_q;
+  near_burst_t                  near_d;
+  logic                         order_empty;
+  logic                         order_full;
+  logic                         order_pop;
+  logic                         sent_empty;
+  logic                         sent_full;
+  logic                         sent_pop;
+  logic        [WriteSlots-1:0] touched_q;
+  logic        [WriteSlots-1:0] alloc_mask;
+  logic                         w_take;
+  logic        [     LineW-1:0] w_slot;
+  logic        [          11:0] w_next;
+  logic                         near_advance;
+  logic                         near_issue;
+  logic                         near_last;
+  logic        [     LineW-1:0] near_slot;
+  logic                         near_valid_q;
+  logic                         near_last_q;
+  logic        [     Lanes-1:0] lane_write;
+  slot_line_t                   slot_in;
+  slot_line_t                   slot_mask;
+  slot_line_t                   slot_out;
 
   function automatic logic [WriteSlots-1:0] range_mask(input logic [LineW-1:0] base,
                                                        input logic [LineCountW-1:0] count);
@@ -108,19 +108,19 @@ module mtc_host_write_data
 
   // W order
   mtc_fifo #(
-    .Width(WriteTagW),
-    .Depth(WriteTrackers)
+      .Width(WriteTagW),
+      .Depth(WriteTrackers)
   ) u_order (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (alloc_i),
-    .data_i (alloc_tag_i),
-    .full_o (order_full),
-    .pop_i  (order_pop),
-    .data_o (head_tag_o),
-    .empty_o(order_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (alloc_i),
+      .data_i (alloc_tag_i),
+      .full_o (order_full),
+      .pop_i  (order_pop),
+      .data_o (head_tag_o),
+      .empty_o(order_empty),
+      .count_o()
   );
 
   assign w_ready_o = active_i && host_q.active;
@@ -131,45 +131,45 @@ module mtc_host_write_data
   assign slot_alloc_o = order_pop;
 
   mtc_host_step u_step (
-    .addr_i     (host_q.addr),
-    .size_i     (host_q.size),
-    .fixed_i    (host_q.fixed),
-    .wrap_mask_i(host_q.wrap_mask),
-    .addr_o     (w_next)
+      .addr_i     (host_q.addr),
+      .size_i     (host_q.size),
+      .fixed_i    (host_q.fixed),
+      .wrap_mask_i(host_q.wrap_mask),
+      .addr_o     (w_next)
   );
 
   always_comb begin
     host_d = host_q;
     if (w_take) begin
-      host_d.addr = w_next;
+      host_d.addr       = w_next;
       host_d.beats_left = host_q.beats_left - 8'd1;
       if (host_q.beats_left == 8'd0) host_d.active = 1'b0;
     end
     if (order_pop) begin
-      host_d.active = 1'b1;
-      host_d.tag = head_tag_o;
-      host_d.addr = head_addr_i;
-      host_d.wrap_mask = head_wrap_mask_i;
-      host_d.size = head_size_i;
-      host_d.fixed = head_fixed_i;
+      host_d.active     = 1'b1;
+      host_d.tag        = head_tag_o;
+      host_d.addr       = head_addr_i;
+      host_d.wrap_mask  = head_wrap_mask_i;
+      host_d.size       = head_size_i;
+      host_d.fixed      = head_fixed_i;
       host_d.beats_left = head_len_i;
-      host_d.base = slot_base_i;
-      host_d.first = head_first_i;
+      host_d.base       = slot_base_i;
+      host_d.first      = head_first_i;
     end
   end
 
-  assign w_done_o = w_take && host_q.beats_left == 8'd0;
+  assign w_done_o     = w_take && host_q.beats_left == 8'd0;
   assign w_done_tag_o = host_q.tag;
 
   // Merge by lane
-  assign alloc_mask = order_pop ? range_mask(slot_base_i, head_count_i) : '0;
+  assign alloc_mask   = order_pop ? range_mask(slot_base_i, head_count_i) : '0;
 
   always_comb begin
     slot_in.strb = w_i.strb;
     for (int b = 0; b < Lanes; b++) begin
-      lane_write[b] = !touched_q[w_slot] || w_i.strb[b];
-      slot_in.data[8*b+:8] = w_i.strb[b] ? w_i.data[8*b+:8] : 8'd0;
-      slot_mask.strb[b] = lane_write[b];
+      lane_write[b]          = !touched_q[w_slot] || w_i.strb[b];
+      slot_in.data[8*b+:8]   = w_i.strb[b] ? w_i.data[8*b+:8] : 8'd0;
+      slot_mask.strb[b]      = lane_write[b];
       slot_mask.data[8*b+:8] = {8{lane_write[b]}};
     end
   end
@@ -184,34 +184,34 @@ module mtc_host_write_data
   end
 
   mtc_ram_1r1w_mask #(
-    .Width($bits(slot_line_t)),
-    .Depth(WriteSlots)
+      .Width($bits(slot_line_t)),
+      .Depth(WriteSlots)
   ) u_lines (
-    .clk_i       (clk_i),
-    .write_i     (w_take),
-    .write_addr_i(w_slot),
-    .write_data_i(slot_in),
-    .write_mask_i(slot_mask),
-    .read_i      (near_issue),
-    .read_addr_i (near_slot),
-    .read_data_o (slot_out)
+      .clk_i       (clk_i),
+      .write_i     (w_take),
+      .write_addr_i(w_slot),
+      .write_data_i(slot_in),
+      .write_mask_i(slot_mask),
+      .read_i      (near_issue),
+      .read_addr_i (near_slot),
+      .read_data_o (slot_out)
   );
 
   // Near W
   mtc_fifo #(
-    .Width(WriteTagW),
-    .Depth(WriteTrackers)
+      .Width(WriteTagW),
+      .Depth(WriteTrackers)
   ) u_sent (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (aw_sent_i),
-    .data_i (aw_sent_tag_i),
-    .full_o (sent_full),
-    .pop_i  (sent_pop),
-    .data_o (near_head_tag_o),
-    .empty_o(sent_empty),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (aw_sent_i),
+      .data_i (aw_sent_tag_i),
+      .full_o (sent_full),
+      .pop_i  (sent_pop),
+      .data_o (near_head_tag_o),
+      .empty_o(sent_empty),
+      .count_o()
   );
 
   assign near_advance = !near_valid_q || near_w_ready_i;
@@ -224,12 +224,12 @@ module mtc_host_write_data
   always_comb begin
     near_d = near_q;
     if (sent_pop) begin
-      near_d.active = 1'b1;
-      near_d.tag = near_head_tag_o;
+      near_d.active     = 1'b1;
+      near_d.tag        = near_head_tag_o;
       near_d.beats_left = LineW'(near_head_count_i - LineCountW'(1));
     end
     if (near_issue) begin
-      near_d.slot = near_slot + LineW'(1);
+      near_d.slot       = near_slot + LineW'(1);
       near_d.beats_left = near_d.beats_left - LineW'(1);
       if (near_last) near_d.active = 1'b0;
     end
@@ -237,27 +237,27 @@ module mtc_host_write_data
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      host_q <= '0;
-      near_q <= '0;
+      host_q       <= '0;
+      near_q       <= '0;
       near_valid_q <= 1'b0;
-      near_last_q <= 1'b0;
+      near_last_q  <= 1'b0;
     end else begin
       host_q <= host_d;
       near_q <= near_d;
       if (near_advance) begin
         near_valid_q <= near_issue;
-        near_last_q <= near_last;
+        near_last_q  <= near_last;
       end
     end
   end
 
-  assign near_release_o = near_issue && near_last;
+  assign near_release_o     = near_issue && near_last;
   assign near_release_tag_o = near_q.active ? near_q.tag : near_head_tag_o;
 
-  assign near_w_valid_o = near_valid_q;
-  assign near_w_o.last = near_last_q;
-  assign near_w_o.strb = slot_out.strb;
-  assign near_w_o.data = slot_out.data;
+  assign near_w_valid_o     = near_valid_q;
+  assign near_w_o.last      = near_last_q;
+  assign near_w_o.strb      = slot_out.strb;
+  assign near_w_o.data      = slot_out.data;
 
   `MTC_ASSERT(OrderNeverFull, !(alloc_i && order_full), clk_i, rst_ni)
   `MTC_ASSERT(SentNeverFull, !(aw_sent_i && sent_full), clk_i, rst_ni)

@@ -4,21 +4,21 @@ module mtc_meta_check
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  mtc_cfg_t              cfg_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input mtc_cfg_t cfg_i,
 
-  input  logic                  valid_i,
-  input  logic [MshrW-1:0]      index_i,
-  input  meta_entry_t           entry_i,
-  input  logic                  slverr_i,
+    input logic                    valid_i,
+    input logic        [MshrW-1:0] index_i,
+    input meta_entry_t             entry_i,
+    input logic                    slverr_i,
 
-  output logic                  valid_o,
-  output logic [MshrW-1:0]      index_o,
-  output meta_fields_t          fields_o,
-  output logic                  dirty_o,
-  output err_code_e             code_o,
-  output logic [SyndromeW-1:0]  syndrome_o
+    output logic                         valid_o,
+    output logic         [    MshrW-1:0] index_o,
+    output meta_fields_t                 fields_o,
+    output logic                         dirty_o,
+    output err_code_e                    code_o,
+    output logic         [SyndromeW-1:0] syndrome_o
 );
   `include "mtc_assert.svh"
 
@@ -49,26 +49,26 @@ module mtc_meta_check
   end
 
   // Correction
-  meta_fields_t corrected;
-  logic         single;
-  logic         double;
-  logic [7:0]   syndrome;
+  meta_fields_t       corrected;
+  logic               single;
+  logic               double;
+  logic         [7:0] syndrome;
 
   mtc_secded_dec u_dec (
-    .entry_i        (entry_i),
-    .fields_o       (corrected),
-    .corrected_o    (single),
-    .uncorrectable_o(double),
-    .syndrome_o     (syndrome)
+      .entry_i        (entry_i),
+      .fields_o       (corrected),
+      .corrected_o    (single),
+      .uncorrectable_o(double),
+      .syndrome_o     (syndrome)
   );
 
-  logic         valid_q;
-  logic [MshrW-1:0] index_q;
-  meta_fields_t fields_q;
-  logic         single_q;
-  logic         double_q;
-  logic         slverr_q;
-  logic [7:0]   syndrome_q;
+  logic                     valid_q;
+  logic         [MshrW-1:0] index_q;
+  meta_fields_t             fields_q;
+  logic                     single_q;
+  logic                     double_q;
+  logic                     slverr_q;
+  logic         [      7:0] syndrome_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,7 +92,8 @@ module mtc_meta_check
   // A slot of class c starts a whole number of c sectors into the region. The
   // remainder is found from digit sums (4, 8 and 16 are each 1 more than a
   // multiple of 3, 7 and 5), so no divider is needed.
-  function automatic int unsigned digit_sum(input int unsigned value, input int unsigned digit_bits);
+  function automatic int unsigned digit_sum(input int unsigned value,
+                                            input int unsigned digit_bits);
     int unsigned sum;
     sum = 0;
     for (int unsigned shift = 0; shift < 32; shift += digit_bits) begin
@@ -102,22 +103,22 @@ module mtc_meta_check
   endfunction
 
   function automatic logic slot_aligned(input logic [OffsetW-1:0] distance,
-                                        input logic [ClassW-1:0]  size_class);
+                                        input logic [ClassW-1:0] size_class);
     int unsigned value;
     int unsigned by3;
     int unsigned by5;
     int unsigned by7;
     value = 32'(distance);
-    by3 = digit_sum(digit_sum(digit_sum(value, 2), 2), 2);
-    by5 = digit_sum(digit_sum(digit_sum(value, 4), 4), 4);
-    by7 = digit_sum(digit_sum(digit_sum(value, 3), 3), 3);
+    by3   = digit_sum(digit_sum(digit_sum(value, 2), 2), 2);
+    by5   = digit_sum(digit_sum(digit_sum(value, 4), 4), 4);
+    by7   = digit_sum(digit_sum(digit_sum(value, 3), 3), 3);
     case (size_class)
-      3'd2: return !distance[0];
-      3'd3: return (by3 == 0) || (by3 == 3);
-      3'd4: return distance[1:0] == '0;
-      3'd5: return (by5 == 0) || (by5 == 5) || (by5 == 10) || (by5 == 15);
-      3'd6: return !distance[0] && ((by3 == 0) || (by3 == 3));
-      3'd7: return (by7 == 0) || (by7 == 7);
+      3'd2:    return !distance[0];
+      3'd3:    return (by3 == 0) || (by3 == 3);
+      3'd4:    return distance[1:0] == '0;
+      3'd5:    return (by5 == 0) || (by5 == 5) || (by5 == 10) || (by5 == 15);
+      3'd6:    return !distance[0] && ((by3 == 0) || (by3 == 3));
+      3'd7:    return (by7 == 0) || (by7 == 7);
       default: return 1'b1;
     endcase
   endfunction
@@ -154,7 +155,7 @@ module mtc_meta_check
     fields_o   = fields_q;
     dirty_o    = 1'b0;
     code_o     = ErrNone;
-    syndrome_o = {{(SyndromeW - 8){1'b0}}, syndrome_q};
+    syndrome_o = {{(SyndromeW - 8) {1'b0}}, syndrome_q};
     if (slverr_q) begin
       fields_o = quarantined_fields();
       dirty_o  = 1'b1;

@@ -3,59 +3,59 @@ module mtc_meta_lock
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  // stage 0 set of a commit or unlock
-  input  logic [JobW-1:0]      s0_job_i,
-  output logic [SetW-1:0]      s0_job_set_o,
+    // stage 0 set of a commit or unlock
+    input  logic [JobW-1:0] s0_job_i,
+    output logic [SetW-1:0] s0_job_set_o,
 
-  // page and set of the stage 1 operation
-  input  logic [PageW-1:0]     page_i,
-  output logic                 hit_o,
-  output logic [JobW-1:0]      hit_job_o,
-  output job_kind_e            hit_kind_o,
-  output logic [CacheWays-1:0] pinned_o,
+    // page and set of the stage 1 operation
+    input  logic      [    PageW-1:0] page_i,
+    output logic                      hit_o,
+    output logic      [     JobW-1:0] hit_job_o,
+    output job_kind_e                 hit_kind_o,
+    output logic      [CacheWays-1:0] pinned_o,
 
-  // lock named by a commit or unlock
-  input  logic [JobW-1:0]      job_i,
-  output logic                 job_valid_o,
-  output logic [PageW-1:0]     job_page_o,
-  output logic [WayW-1:0]      job_way_o,
-  output logic                 job_abort_o,
+    // lock named by a commit or unlock
+    input  logic [ JobW-1:0] job_i,
+    output logic             job_valid_o,
+    output logic [PageW-1:0] job_page_o,
+    output logic [ WayW-1:0] job_way_o,
+    output logic             job_abort_o,
 
-  // free entries
-  input  logic [Jobs-1:0]      job_slot_free_i,
-  output logic                 free_valid_o,
-  output logic [JobW-1:0]      free_job_o,
-  output logic                 background_full_o,
+    // free entries
+    input  logic [Jobs-1:0] job_slot_free_i,
+    output logic            free_valid_o,
+    output logic [JobW-1:0] free_job_o,
+    output logic            background_full_o,
 
-  // updates from stage 1
-  input  logic                 take_i,
-  input  logic [JobW-1:0]      take_job_i,
-  input  logic [PageW-1:0]     take_page_i,
-  input  logic [WayW-1:0]      take_way_i,
-  input  job_kind_e            take_kind_i,
-  input  logic                 abort_i,
-  input  logic                 release_i,
-  input  logic [JobW-1:0]      release_job_i,
+    // updates from stage 1
+    input logic                  take_i,
+    input logic      [ JobW-1:0] take_job_i,
+    input logic      [PageW-1:0] take_page_i,
+    input logic      [ WayW-1:0] take_way_i,
+    input job_kind_e             take_kind_i,
+    input logic                  abort_i,
+    input logic                  release_i,
+    input logic      [ JobW-1:0] release_job_i,
 
-  output logic [Jobs-1:0]      valid_o,
-  output logic [Jobs-1:0][PageW-1:0] page_o,
-  output logic [Jobs-1:0][WayW-1:0]  way_o
+    output logic [Jobs-1:0]            valid_o,
+    output logic [Jobs-1:0][PageW-1:0] page_o,
+    output logic [Jobs-1:0][ WayW-1:0] way_o
 );
   `include "mtc_assert.svh"
 
-  logic [Jobs-1:0]            valid_q;
-  logic [Jobs-1:0][PageW-1:0] page_q;
-  logic [Jobs-1:0][WayW-1:0]  way_q;
-  job_kind_e [Jobs-1:0]       kind_q;
-  logic [Jobs-1:0]            abort_q;
+  logic      [          Jobs-1:0]            valid_q;
+  logic      [          Jobs-1:0][PageW-1:0] page_q;
+  logic      [          Jobs-1:0][ WayW-1:0] way_q;
+  job_kind_e [          Jobs-1:0]            kind_q;
+  logic      [          Jobs-1:0]            abort_q;
 
   // Lookups
-  logic [Jobs-1:0] page_match;
-  logic [$clog2(Jobs+1)-1:0] background_count;
+  logic      [          Jobs-1:0]            page_match;
+  logic      [$clog2(Jobs+1)-1:0]            background_count;
 
   always_comb begin
     hit_o            = 1'b0;
@@ -121,8 +121,8 @@ module mtc_meta_lock
   for (genvar first = 0; first < Jobs; first++) begin : g_unique
     for (genvar second = first + 1; second < Jobs; second++) begin : g_pair
       `MTC_ASSERT(PageLockedOnce,
-                  !(valid_q[first] && valid_q[second] && (page_q[first] == page_q[second])),
-                  clk_i, rst_ni)
+                  !(valid_q[first] && valid_q[second] && (page_q[first] == page_q[second])), clk_i,
+                  rst_ni)
     end
   end
 
@@ -134,7 +134,10 @@ module mtc_meta_lock
   for (genvar job = 0; job < Jobs; job++) begin : g_kept
     `MTC_ASSERT(LockKeptUntilRelease,
                 valid_q[job] && !clear_i && !(release_i && release_job_i == JobW'(job))
-                |=> valid_q[job] && $stable(page_q[job]), clk_i, rst_ni)
+                |=> valid_q[job] && $stable(
+                    page_q[job]
+                ),
+                clk_i, rst_ni)
   end
 
   `MTC_ASSERT(ReleaseHeldLock, release_i |-> valid_q[release_job_i], clk_i, rst_ni)

@@ -7,67 +7,67 @@ module mtc_meta_mshr
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  mtc_cfg_t             cfg_i,
-  input  logic                 clear_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input mtc_cfg_t cfg_i,
+    input logic     clear_i,
 
-  // lookups by the stage 1 operation
-  input  logic [PageW-1:0]     page_i,
-  output logic                 match_o,
-  output logic [MshrW:0]       set_count_o,
-  output logic                 free_valid_o,
+    // lookups by the stage 1 operation
+    input  logic [PageW-1:0] page_i,
+    output logic             match_o,
+    output logic [  MshrW:0] set_count_o,
+    output logic             free_valid_o,
 
-  // allocation by stage 1
-  input  logic                 alloc_i,
-  input  logic [NearAddrW-1:0] alloc_addr_i,
-  input  requester_t           alloc_requester_i,
-  input  logic                 alloc_copy_i,
-  input  meta_fields_t         alloc_fields_i,
+    // allocation by stage 1
+    input logic                         alloc_i,
+    input logic         [NearAddrW-1:0] alloc_addr_i,
+    input requester_t                   alloc_requester_i,
+    input logic                         alloc_copy_i,
+    input meta_fields_t                 alloc_fields_i,
 
-  // fills offered to stage 0
-  output logic                 ready_o,
-  output logic [MshrW-1:0]     ready_index_o,
-  output logic [PageW-1:0]     ready_page_o,
-  input  logic                 inject_i,
+    // fills offered to stage 0
+    output logic             ready_o,
+    output logic [MshrW-1:0] ready_index_o,
+    output logic [PageW-1:0] ready_page_o,
+    input  logic             inject_i,
 
-  // the fill in stage 1
-  input  logic [MshrW-1:0]     fill_index_i,
-  output meta_fields_t         fill_fields_o,
-  output logic                 fill_dirty_o,
-  output requester_t           fill_requester_o,
-  input  logic                 fill_done_i,
-  input  logic                 fill_park_i,
-  input  logic                 unpark_i,
+    // the fill in stage 1
+    input  logic         [MshrW-1:0] fill_index_i,
+    output meta_fields_t             fill_fields_o,
+    output logic                     fill_dirty_o,
+    output requester_t               fill_requester_o,
+    input  logic                     fill_done_i,
+    input  logic                     fill_park_i,
+    input  logic                     unpark_i,
 
-  output logic                 idle_o,
+    output logic idle_o,
 
-  // failed table ranges
-  output logic [BlockW-1:0]    range_block_o,
-  input  logic                 range_hit_i,
+    // failed table ranges
+    output logic [BlockW-1:0] range_block_o,
+    input  logic              range_hit_i,
 
-  // near reads
-  output logic                 ar_valid_o,
-  output near_ax_t             ar_o,
-  input  logic                 ar_ready_i,
-  input  logic                 r_valid_i,
-  input  near_r_t              r_i,
+    // near reads
+    output logic     ar_valid_o,
+    output near_ax_t ar_o,
+    input  logic     ar_ready_i,
+    input  logic     r_valid_i,
+    input  near_r_t  r_i,
 
-  output err_report_t          err_o
+    output err_report_t err_o
 );
   `include "mtc_assert.svh"
 
-  mshr_state_e [Mshrs-1:0]                state_q;
-  logic [Mshrs-1:0][PageW-1:0]            page_q;
-  logic [Mshrs-1:0][NearAddrW-1:0]        addr_q;
-  requester_t [Mshrs-1:0]                 requester_q;
-  meta_fields_t [Mshrs-1:0]               fields_q;
-  logic [Mshrs-1:0]                       dirty_q;
+  mshr_state_e  [Mshrs-1:0]                state_q;
+  logic         [Mshrs-1:0][    PageW-1:0] page_q;
+  logic         [Mshrs-1:0][NearAddrW-1:0] addr_q;
+  requester_t   [Mshrs-1:0]                requester_q;
+  meta_fields_t [Mshrs-1:0]                fields_q;
+  logic         [Mshrs-1:0]                dirty_q;
 
   // Free entry and lookups
-  logic [MshrW-1:0] free_index;
-  logic [MshrW-1:0] read_index;
-  logic             read_valid;
+  logic         [MshrW-1:0]                free_index;
+  logic         [MshrW-1:0]                read_index;
+  logic                                    read_valid;
 
   always_comb begin
     match_o       = 1'b0;
@@ -111,20 +111,20 @@ module mtc_meta_mshr
   logic     ar_skip;
 
   assign range_block_o = entry_block(addr_q[read_index]);
-  assign ar_load = read_valid && !range_hit_i && (!ar_valid_q || ar_ready_i);
-  assign ar_skip = read_valid && range_hit_i;
+  assign ar_load       = read_valid && !range_hit_i && (!ar_valid_q || ar_ready_i);
+  assign ar_skip       = read_valid && range_hit_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
       ar_q       <= '0;
     end else if (ar_load) begin
-      ar_valid_q  <= 1'b1;
-      ar_q.id     <= NearIdW'({NearKindFill, read_index});
-      ar_q.addr   <= {addr_q[read_index][NearAddrW-1:6], 6'd0};
-      ar_q.len    <= '0;
-      ar_q.size   <= SizeLine;
-      ar_q.burst  <= BurstIncr;
+      ar_valid_q <= 1'b1;
+      ar_q.id    <= NearIdW'({NearKindFill, read_index});
+      ar_q.addr  <= {addr_q[read_index][NearAddrW-1:6], 6'd0};
+      ar_q.len   <= '0;
+      ar_q.size  <= SizeLine;
+      ar_q.burst <= BurstIncr;
     end else if (ar_ready_i) begin
       ar_valid_q <= 1'b0;
     end
@@ -134,12 +134,12 @@ module mtc_meta_mshr
   assign ar_o       = ar_q;
 
   // Returned line
-  logic              beat_valid_q;
-  logic [MshrW-1:0]  beat_index_q;
-  meta_entry_t       beat_entry_q;
-  logic              beat_slverr_q;
-  logic [MshrW-1:0]  r_index;
-  logic              r_fill;
+  logic                    beat_valid_q;
+  logic        [MshrW-1:0] beat_index_q;
+  meta_entry_t             beat_entry_q;
+  logic                    beat_slverr_q;
+  logic        [MshrW-1:0] r_index;
+  logic                    r_fill;
 
   assign r_index = r_i.id[MshrW-1:0];
   assign r_fill  = r_valid_i && (r_i.id[NearTagW-1:NearTagW-2] == NearKindFill);
@@ -155,32 +155,32 @@ module mtc_meta_mshr
   always_ff @(posedge clk_i) begin
     if (r_fill) begin
       beat_index_q  <= r_index;
-      beat_entry_q  <= r_i.data[{addr_q[r_index][5:4], 7'd0} +: EntryW];
+      beat_entry_q  <= r_i.data[{addr_q[r_index][5:4], 7'd0}+:EntryW];
       beat_slverr_q <= (r_i.resp == RespSlverr) || (r_i.resp == RespDecerr);
     end
   end
 
-  logic                 checked_valid;
-  logic [MshrW-1:0]     checked_index;
-  meta_fields_t         checked_fields;
-  logic                 checked_dirty;
-  err_code_e            checked_code;
-  logic [SyndromeW-1:0] checked_syndrome;
+  logic                         checked_valid;
+  logic         [    MshrW-1:0] checked_index;
+  meta_fields_t                 checked_fields;
+  logic                         checked_dirty;
+  err_code_e                    checked_code;
+  logic         [SyndromeW-1:0] checked_syndrome;
 
   mtc_meta_check u_check (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .cfg_i     (cfg_i),
-    .valid_i   (beat_valid_q),
-    .index_i   (beat_index_q),
-    .entry_i   (beat_entry_q),
-    .slverr_i  (beat_slverr_q),
-    .valid_o   (checked_valid),
-    .index_o   (checked_index),
-    .fields_o  (checked_fields),
-    .dirty_o   (checked_dirty),
-    .code_o    (checked_code),
-    .syndrome_o(checked_syndrome)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cfg_i     (cfg_i),
+      .valid_i   (beat_valid_q),
+      .index_i   (beat_index_q),
+      .entry_i   (beat_entry_q),
+      .slverr_i  (beat_slverr_q),
+      .valid_o   (checked_valid),
+      .index_o   (checked_index),
+      .fields_o  (checked_fields),
+      .dirty_o   (checked_dirty),
+      .code_o    (checked_code),
+      .syndrome_o(checked_syndrome)
   );
 
   // Error report of a checked fill
@@ -252,8 +252,8 @@ module mtc_meta_mshr
   `MTC_ASSERT(AllocNew, !(alloc_i && match_o), clk_i, rst_ni)
   `MTC_ASSERT(BeatExpected, !(r_fill && state_q[r_index] != MshrWaitRead), clk_i, rst_ni)
   `MTC_ASSERT(FillFromFilling,
-              !((fill_done_i || fill_park_i) && state_q[fill_index_i] != MshrFilling),
-              clk_i, rst_ni)
+              !((fill_done_i || fill_park_i) && state_q[fill_index_i] != MshrFilling), clk_i,
+              rst_ni)
   `MTC_ASSERT(FillSingleBeat, !r_fill || r_i.last, clk_i, rst_ni)
   `MTC_ASSERT(SetCountInRange, set_count_o <= (MshrW + 1)'(SetMshrLimit), clk_i, rst_ni)
   `MTC_ASSERT(StateKnown, !$isunknown(state_q), clk_i, rst_ni)

@@ -8,78 +8,78 @@ module mtc_meta_pipe
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  mtc_cfg_t             cfg_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input mtc_cfg_t cfg_i,
 
-  // requesters
-  input  meta_req_t            host_req_i,
-  output logic                 host_req_ready_o,
-  output meta_rsp_t            host_rsp_o,
-  input  meta_req_t            mig_req_i,
-  output logic                 mig_req_ready_o,
-  output meta_rsp_t            mig_rsp_o,
-  input  meta_req_t            ctrl_req_i,
-  output logic                 ctrl_req_ready_o,
-  output meta_rsp_t            ctrl_rsp_o,
-  output meta_wake_t           wake_o,
+    // requesters
+    input  meta_req_t  host_req_i,
+    output logic       host_req_ready_o,
+    output meta_rsp_t  host_rsp_o,
+    input  meta_req_t  mig_req_i,
+    output logic       mig_req_ready_o,
+    output meta_rsp_t  mig_rsp_o,
+    input  meta_req_t  ctrl_req_i,
+    output logic       ctrl_req_ready_o,
+    output meta_rsp_t  ctrl_rsp_o,
+    output meta_wake_t wake_o,
 
-  output job_start_t           job_start_o,
-  input  logic [Jobs-1:0]      job_slot_free_i,
-  input  logic                 frame_avail_i,
-  input  logic                 frame_freed_i,
-  output alloc_free_t          free_o,
-  input  logic                 free_ready_i,
+    output job_start_t             job_start_o,
+    input  logic        [Jobs-1:0] job_slot_free_i,
+    input  logic                   frame_avail_i,
+    input  logic                   frame_freed_i,
+    output alloc_free_t            free_o,
+    input  logic                   free_ready_i,
 
-  // MSHR file
-  output logic [PageW-1:0]     s1_page_o,
-  input  logic                 mshr_match_i,
-  input  logic [MshrW:0]       mshr_set_count_i,
-  input  logic                 mshr_free_valid_i,
-  output logic                 mshr_alloc_o,
-  output logic [NearAddrW-1:0] mshr_alloc_addr_o,
-  output requester_t           mshr_alloc_requester_o,
-  output logic                 mshr_alloc_copy_o,
-  output meta_fields_t         mshr_alloc_fields_o,
-  input  logic                 mshr_ready_i,
-  input  logic [MshrW-1:0]     mshr_ready_index_i,
-  input  logic [PageW-1:0]     mshr_ready_page_i,
-  output logic                 mshr_inject_o,
-  output logic [MshrW-1:0]     mshr_fill_index_o,
-  input  meta_fields_t         mshr_fill_fields_i,
-  input  logic                 mshr_fill_dirty_i,
-  input  requester_t           mshr_fill_requester_i,
-  output logic                 mshr_fill_done_o,
-  output logic                 mshr_fill_park_o,
-  output logic                 mshr_unpark_o,
+    // MSHR file
+    output logic         [    PageW-1:0] s1_page_o,
+    input  logic                         mshr_match_i,
+    input  logic         [      MshrW:0] mshr_set_count_i,
+    input  logic                         mshr_free_valid_i,
+    output logic                         mshr_alloc_o,
+    output logic         [NearAddrW-1:0] mshr_alloc_addr_o,
+    output requester_t                   mshr_alloc_requester_o,
+    output logic                         mshr_alloc_copy_o,
+    output meta_fields_t                 mshr_alloc_fields_o,
+    input  logic                         mshr_ready_i,
+    input  logic         [    MshrW-1:0] mshr_ready_index_i,
+    input  logic         [    PageW-1:0] mshr_ready_page_i,
+    output logic                         mshr_inject_o,
+    output logic         [    MshrW-1:0] mshr_fill_index_o,
+    input  meta_fields_t                 mshr_fill_fields_i,
+    input  logic                         mshr_fill_dirty_i,
+    input  requester_t                   mshr_fill_requester_i,
+    output logic                         mshr_fill_done_o,
+    output logic                         mshr_fill_park_o,
+    output logic                         mshr_unpark_o,
 
-  // victim buffer
-  input  logic                 victim_match_i,
-  input  meta_fields_t         victim_match_fields_i,
-  input  logic                 victim_full_i,
-  output logic                 victim_push_o,
-  output logic [PageW-1:0]     victim_push_page_o,
-  output meta_fields_t         victim_push_fields_o,
-  input  logic                 victim_slot_free_i,
-  input  logic                 victim_done_valid_i,
-  input  logic [SetW-1:0]      victim_done_set_i,
+    // victim buffer
+    input  logic                     victim_match_i,
+    input  meta_fields_t             victim_match_fields_i,
+    input  logic                     victim_full_i,
+    output logic                     victim_push_o,
+    output logic         [PageW-1:0] victim_push_page_o,
+    output meta_fields_t             victim_push_fields_o,
+    input  logic                     victim_slot_free_i,
+    input  logic                     victim_done_valid_i,
+    input  logic         [ SetW-1:0] victim_done_set_i,
 
-  // flush and init
-  input  logic                 walk_valid_i,
-  input  logic [SetW-1:0]      walk_set_i,
-  input  logic [WayW-1:0]      walk_way_i,
-  output logic                 walk_accept_o,
-  output logic                 start_flush_o,
-  output logic                 start_init_o,
-  output logic [MetaTagW-1:0]  start_tag_o,
-  input  logic                 walker_busy_i,
-  input  logic                 block_all_i,
-  input  logic                 clear_i,
-  input  logic                 failed_block_i,
-  input  logic [SetW-1:0]      scan_set_i,
-  output logic [CacheWays-1:0] scan_dirty_o,
-  output logic                 empty_o,
-  output logic [BlockW-1:0]    s1_block_o
+    // flush and init
+    input  logic                 walk_valid_i,
+    input  logic [     SetW-1:0] walk_set_i,
+    input  logic [     WayW-1:0] walk_way_i,
+    output logic                 walk_accept_o,
+    output logic                 start_flush_o,
+    output logic                 start_init_o,
+    output logic [ MetaTagW-1:0] start_tag_o,
+    input  logic                 walker_busy_i,
+    input  logic                 block_all_i,
+    input  logic                 clear_i,
+    input  logic                 failed_block_i,
+    input  logic [     SetW-1:0] scan_set_i,
+    output logic [CacheWays-1:0] scan_dirty_o,
+    output logic                 empty_o,
+    output logic [   BlockW-1:0] s1_block_o
 );
   `include "mtc_assert.svh"
 
@@ -88,28 +88,28 @@ module mtc_meta_pipe
   // ---------------------------------------------------------------------------
   // Stage 0
   // ---------------------------------------------------------------------------
-  logic                 store_busy;
-  pipe_op_t             s1_q;
-  logic [Ports-1:0]     port_valid;
+  logic                  store_busy;
+  pipe_op_t              s1_q;
+  logic      [Ports-1:0] port_valid;
   meta_req_t [Ports-1:0] port_req;
-  logic [1:0]           rr_q;
-  logic [1:0]           grant;
-  logic                 grant_valid;
-  logic                 s0_free;
-  logic                 ext_open;
-  logic                 ctrl_open;
-  logic                 inject_fill;
-  logic                 inject_walk;
-  logic                 ext_fire;
-  logic                 release_room;
-  logic [SetW-1:0]      s0_job_set;
-  pipe_op_t             s0_op;
+  logic      [      1:0] rr_q;
+  logic      [      1:0] grant;
+  logic                  grant_valid;
+  logic                  s0_free;
+  logic                  ext_open;
+  logic                  ctrl_open;
+  logic                  inject_fill;
+  logic                  inject_walk;
+  logic                  ext_fire;
+  logic                  release_room;
+  logic      [ SetW-1:0] s0_job_set;
+  pipe_op_t              s0_op;
 
   function automatic logic [1:0] next_port(input logic [1:0] port);
     return (port == 2'd2) ? 2'd0 : port + 1'b1;
   endfunction
 
-  assign s0_free     = !store_busy;
+  assign s0_free = !store_busy;
   assign inject_fill = s0_free && mshr_ready_i;
   assign inject_walk = s0_free && !mshr_ready_i && walk_valid_i;
   assign ext_open    = s0_free && !mshr_ready_i && !walk_valid_i && !block_all_i
@@ -120,11 +120,11 @@ module mtc_meta_pipe
       && !(s1_q.valid && s1_q.port == PortCtrl
            && (s1_q.req.op == MetaFlush || s1_q.req.op == MetaInit || s1_q.req.op == MetaRelease));
 
-  assign port_req[PortHost]   = host_req_i;
-  assign port_req[PortMig]    = mig_req_i;
-  assign port_req[PortCtrl]   = ctrl_req_i;
+  assign port_req[PortHost] = host_req_i;
+  assign port_req[PortMig] = mig_req_i;
+  assign port_req[PortCtrl] = ctrl_req_i;
   assign port_valid[PortHost] = host_req_i.valid;
-  assign port_valid[PortMig]  = mig_req_i.valid;
+  assign port_valid[PortMig] = mig_req_i.valid;
   assign port_valid[PortCtrl] = ctrl_req_i.valid && ctrl_open;
 
   always_comb begin
@@ -191,108 +191,108 @@ module mtc_meta_pipe
   // ---------------------------------------------------------------------------
   // Storage and locks
   // ---------------------------------------------------------------------------
-  way_row_t [CacheWays-1:0]   row;
+  way_row_t   [CacheWays-1:0] row;
   way_flags_t [CacheWays-1:0] flags;
-  logic [PlruW-1:0]           plru;
+  logic       [    PlruW-1:0] plru;
   logic                       flags_write;
   way_flags_t [CacheWays-1:0] flags_next;
-  logic [PlruW-1:0]           plru_next;
+  logic       [    PlruW-1:0] plru_next;
   logic                       ram_write;
-  logic [SetW-1:0]            ram_set;
-  logic [WayW-1:0]            ram_way;
+  logic       [     SetW-1:0] ram_set;
+  logic       [     WayW-1:0] ram_way;
   way_row_t                   ram_row;
 
   mtc_meta_store u_store (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .read_i       (s0_op.valid),
-    .read_set_i   (s0_op.set),
-    .row_o        (row),
-    .set_i        (s1_q.set),
-    .flags_o      (flags),
-    .plru_o       (plru),
-    .flags_write_i(flags_write),
-    .flags_i      (flags_next),
-    .plru_i       (plru_next),
-    .write_i      (ram_write),
-    .write_set_i  (ram_set),
-    .write_way_i  (ram_way),
-    .write_row_i  (ram_row),
-    .busy_o       (store_busy),
-    .clear_i      (clear_i),
-    .scan_set_i   (scan_set_i),
-    .scan_dirty_o (scan_dirty_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (s0_op.valid),
+      .read_set_i   (s0_op.set),
+      .row_o        (row),
+      .set_i        (s1_q.set),
+      .flags_o      (flags),
+      .plru_o       (plru),
+      .flags_write_i(flags_write),
+      .flags_i      (flags_next),
+      .plru_i       (plru_next),
+      .write_i      (ram_write),
+      .write_set_i  (ram_set),
+      .write_way_i  (ram_way),
+      .write_row_i  (ram_row),
+      .busy_o       (store_busy),
+      .clear_i      (clear_i),
+      .scan_set_i   (scan_set_i),
+      .scan_dirty_o (scan_dirty_o)
   );
 
-  logic                 lock_hit;
-  job_kind_e            lock_hit_kind;
-  logic [CacheWays-1:0] pinned;
-  logic                 lock_job_valid;
-  logic [PageW-1:0]     lock_job_page;
-  logic [WayW-1:0]      lock_job_way;
-  logic                 lock_job_abort;
-  logic                 lock_free_valid;
-  logic [JobW-1:0]      lock_free_job;
-  logic                 background_full;
-  logic                 lock_take;
-  logic [PageW-1:0]     lock_take_page;
-  logic [WayW-1:0]      lock_take_way;
-  job_kind_e            lock_take_kind;
-  logic                 lock_abort;
-  logic                 lock_release;
-  logic [Jobs-1:0]            lock_valid;
-  logic [Jobs-1:0][PageW-1:0] lock_page;
-  logic [Jobs-1:0][WayW-1:0]  lock_way;
+  logic                                 lock_hit;
+  job_kind_e                            lock_hit_kind;
+  logic      [CacheWays-1:0]            pinned;
+  logic                                 lock_job_valid;
+  logic      [    PageW-1:0]            lock_job_page;
+  logic      [     WayW-1:0]            lock_job_way;
+  logic                                 lock_job_abort;
+  logic                                 lock_free_valid;
+  logic      [     JobW-1:0]            lock_free_job;
+  logic                                 background_full;
+  logic                                 lock_take;
+  logic      [    PageW-1:0]            lock_take_page;
+  logic      [     WayW-1:0]            lock_take_way;
+  job_kind_e                            lock_take_kind;
+  logic                                 lock_abort;
+  logic                                 lock_release;
+  logic      [     Jobs-1:0]            lock_valid;
+  logic      [     Jobs-1:0][PageW-1:0] lock_page;
+  logic      [     Jobs-1:0][ WayW-1:0] lock_way;
 
   mtc_meta_lock u_lock (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .clear_i          (clear_i),
-    .s0_job_i         (port_req[grant].commit.job),
-    .s0_job_set_o     (s0_job_set),
-    .page_i           (s1_q.req.page),
-    .hit_o            (lock_hit),
-    .hit_job_o        (),
-    .hit_kind_o       (lock_hit_kind),
-    .pinned_o         (pinned),
-    .job_i            (s1_q.req.commit.job),
-    .job_valid_o      (lock_job_valid),
-    .job_page_o       (lock_job_page),
-    .job_way_o        (lock_job_way),
-    .job_abort_o      (lock_job_abort),
-    .job_slot_free_i  (job_slot_free_i),
-    .free_valid_o     (lock_free_valid),
-    .free_job_o       (lock_free_job),
-    .background_full_o(background_full),
-    .take_i           (lock_take),
-    .take_job_i       (lock_free_job),
-    .take_page_i      (lock_take_page),
-    .take_way_i       (lock_take_way),
-    .take_kind_i      (lock_take_kind),
-    .abort_i          (lock_abort),
-    .release_i        (lock_release),
-    .release_job_i    (s1_q.req.commit.job),
-    .valid_o          (lock_valid),
-    .page_o           (lock_page),
-    .way_o            (lock_way)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .s0_job_i         (port_req[grant].commit.job),
+      .s0_job_set_o     (s0_job_set),
+      .page_i           (s1_q.req.page),
+      .hit_o            (lock_hit),
+      .hit_job_o        (),
+      .hit_kind_o       (lock_hit_kind),
+      .pinned_o         (pinned),
+      .job_i            (s1_q.req.commit.job),
+      .job_valid_o      (lock_job_valid),
+      .job_page_o       (lock_job_page),
+      .job_way_o        (lock_job_way),
+      .job_abort_o      (lock_job_abort),
+      .job_slot_free_i  (job_slot_free_i),
+      .free_valid_o     (lock_free_valid),
+      .free_job_o       (lock_free_job),
+      .background_full_o(background_full),
+      .take_i           (lock_take),
+      .take_job_i       (lock_free_job),
+      .take_page_i      (lock_take_page),
+      .take_way_i       (lock_take_way),
+      .take_kind_i      (lock_take_kind),
+      .abort_i          (lock_abort),
+      .release_i        (lock_release),
+      .release_job_i    (s1_q.req.commit.job),
+      .valid_o          (lock_valid),
+      .page_o           (lock_page),
+      .way_o            (lock_way)
   );
 
   // ---------------------------------------------------------------------------
   // Stage 1
   // ---------------------------------------------------------------------------
-  logic [PageW-1:0]     page;
-  logic [CacheWays-1:0] way_hit;
-  logic                 hit;
-  logic [WayW-1:0]      hit_way;
-  meta_fields_t         current;
-  logic [CacheWays-1:0] valid_ways;
-  logic                 victim_ok;
-  logic [WayW-1:0]      victim_way;
-  logic                 victim_dirty;
-  logic [PageW-1:0]     victim_page;
-  meta_fields_t         victim_fields;
-  logic [2:0]           unpinned_count;
-  logic [MshrW:0]       set_limit;
+  logic         [    PageW-1:0] page;
+  logic         [CacheWays-1:0] way_hit;
+  logic                         hit;
+  logic         [     WayW-1:0] hit_way;
+  meta_fields_t                 current;
+  logic         [CacheWays-1:0] valid_ways;
+  logic                         victim_ok;
+  logic         [     WayW-1:0] victim_way;
+  logic                         victim_dirty;
+  logic         [    PageW-1:0] victim_page;
+  meta_fields_t                 victim_fields;
+  logic         [          2:0] unpinned_count;
+  logic         [      MshrW:0] set_limit;
 
   assign page      = s1_q.req.page;
   assign s1_page_o = page;
@@ -351,13 +351,13 @@ module mtc_meta_pipe
   end
 
   // Decision
-  meta_rsp_t   rsp_d;
-  meta_port_e  rsp_port_d;
-  job_start_t  job_start_d;
-  meta_wake_t  wake_d;
-  logic        release_push;
-  logic        release_frame;
-  logic        release_far;
+  meta_rsp_t  rsp_d;
+  meta_port_e rsp_port_d;
+  job_start_t job_start_d;
+  meta_wake_t wake_d;
+  logic       release_push;
+  logic       release_frame;
+  logic       release_far;
 
   always_comb begin
     meta_fields_t updated;
@@ -365,59 +365,59 @@ module mtc_meta_pipe
     job_kind_e    job_kind;
     requester_t   requester;
 
-    rsp_d          = '0;
+    rsp_d = '0;
     rsp_d.valid    = s1_q.valid && (s1_q.kind == PipeRequest)
         && (s1_q.req.op != MetaFlush) && (s1_q.req.op != MetaInit);
-    rsp_d.tag      = s1_q.req.tag;
-    rsp_d.op       = s1_q.req.op;
-    rsp_port_d     = s1_q.port;
-    job_start_d    = '0;
-    wake_d         = '0;
-    flags_write    = 1'b0;
-    flags_next     = flags;
-    plru_next      = plru;
-    ram_write      = 1'b0;
-    ram_set        = s1_q.set;
-    ram_way        = hit_way;
-    ram_row        = '{tag: page[PageW-1:SetW], fields: current};
-    lock_take      = 1'b0;
+    rsp_d.tag = s1_q.req.tag;
+    rsp_d.op = s1_q.req.op;
+    rsp_port_d = s1_q.port;
+    job_start_d = '0;
+    wake_d = '0;
+    flags_write = 1'b0;
+    flags_next = flags;
+    plru_next = plru;
+    ram_write = 1'b0;
+    ram_set = s1_q.set;
+    ram_way = hit_way;
+    ram_row = '{tag: page[PageW-1:SetW], fields: current};
+    lock_take = 1'b0;
     lock_take_page = page;
-    lock_take_way  = hit_way;
+    lock_take_way = hit_way;
     lock_take_kind = JobPromoteRead;
-    lock_abort     = 1'b0;
-    lock_release   = 1'b0;
-    mshr_alloc_o   = 1'b0;
-    mshr_alloc_copy_o   = victim_match_i;
+    lock_abort = 1'b0;
+    lock_release = 1'b0;
+    mshr_alloc_o = 1'b0;
+    mshr_alloc_copy_o = victim_match_i;
     mshr_alloc_fields_o = victim_match_fields_i;
     mshr_alloc_requester_o = '{
-      valid: 1'b1,
-      port: s1_q.port,
-      op: s1_q.req.op,
-      tag: s1_q.req.tag,
-      first_line: s1_q.req.first_line,
-      last_line: s1_q.req.last_line
+        valid: 1'b1,
+        port: s1_q.port,
+        op: s1_q.req.op,
+        tag: s1_q.req.tag,
+        first_line: s1_q.req.first_line,
+        last_line: s1_q.req.last_line
     };
-    mshr_fill_done_o     = 1'b0;
-    mshr_fill_park_o     = 1'b0;
-    victim_push_o        = 1'b0;
-    victim_push_page_o   = victim_page;
+    mshr_fill_done_o = 1'b0;
+    mshr_fill_park_o = 1'b0;
+    victim_push_o = 1'b0;
+    victim_push_page_o = victim_page;
     victim_push_fields_o = victim_fields;
-    release_push   = 1'b0;
-    release_frame  = 1'b0;
-    release_far    = 1'b0;
-    start_flush_o  = 1'b0;
-    start_init_o   = 1'b0;
-    updated        = current;
-    wants_job      = 1'b0;
-    job_kind       = JobPromoteRead;
-    requester      = mshr_fill_requester_i;
+    release_push = 1'b0;
+    release_frame = 1'b0;
+    release_far = 1'b0;
+    start_flush_o = 1'b0;
+    start_init_o = 1'b0;
+    updated = current;
+    wants_job = 1'b0;
+    job_kind = JobPromoteRead;
+    requester = mshr_fill_requester_i;
 
-    job_start_d.job       = lock_free_job;
-    job_start_d.page      = page;
-    job_start_d.fwd_tag   = s1_q.req.tag[ReadTagW-1:0];
+    job_start_d.job = lock_free_job;
+    job_start_d.page = page;
+    job_start_d.fwd_tag = s1_q.req.tag[ReadTagW-1:0];
     job_start_d.fwd_first = s1_q.req.first_line;
-    job_start_d.fwd_last  = s1_q.req.last_line;
-    job_start_d.fields    = current;
+    job_start_d.fwd_last = s1_q.req.last_line;
+    job_start_d.fields = current;
 
     if (s1_q.valid) begin
       case (s1_q.kind)
@@ -429,26 +429,26 @@ module mtc_meta_pipe
           end else if (!victim_ok || (victim_dirty && victim_full_i)) begin
             mshr_fill_park_o = 1'b1;
           end else begin
-            updated   = failed_block_i ? quarantined_fields() : mshr_fill_fields_i;
+            updated = failed_block_i ? quarantined_fields() : mshr_fill_fields_i;
             ram_write = 1'b1;
-            ram_way   = victim_way;
-            ram_row   = '{tag: page[PageW-1:SetW], fields: updated};
+            ram_way = victim_way;
+            ram_row = '{tag: page[PageW-1:SetW], fields: updated};
             flags_write = 1'b1;
             flags_next[victim_way] = '{
-              valid: 1'b1,
-              dirty: mshr_fill_dirty_i,
-              referenced: updated.referenced,
-              incompressible: updated.incompressible
+                valid: 1'b1,
+                dirty: mshr_fill_dirty_i,
+                referenced: updated.referenced,
+                incompressible: updated.incompressible
             };
             plru_next = plru_touch(plru, victim_way);
-            victim_push_o    = victim_dirty;
+            victim_push_o = victim_dirty;
             mshr_fill_done_o = 1'b1;
 
             wake_d.fill_valid = 1'b1;
-            wake_d.fill_page  = page;
-            wake_d.mshr_free  = 1'b1;
-            wake_d.set_valid  = 1'b1;
-            wake_d.set        = s1_q.set;
+            wake_d.fill_page = page;
+            wake_d.mshr_free = 1'b1;
+            wake_d.set_valid = 1'b1;
+            wake_d.set = s1_q.set;
 
             // The fill starts the demand job of the request that missed
             if (requester.valid && requester.port == PortHost) begin
@@ -462,9 +462,9 @@ module mtc_meta_pipe
               end
             end
             if (wants_job && lock_free_valid) begin
-              lock_take      = 1'b1;
-              lock_take_way  = victim_way;
-              lock_take_kind = job_kind;
+              lock_take             = 1'b1;
+              lock_take_way         = victim_way;
+              lock_take_kind        = job_kind;
               job_start_d.valid     = 1'b1;
               job_start_d.kind      = job_kind;
               job_start_d.fields    = updated;
@@ -481,13 +481,13 @@ module mtc_meta_pipe
         // -------------------------------------------------------------------
         PipeWalk: begin
           if (flags[s1_q.way].valid && flags[s1_q.way].dirty && !victim_full_i) begin
-            victim_push_o                 = 1'b1;
-            victim_push_page_o            = {row[s1_q.way].tag, s1_q.set};
-            victim_push_fields_o          = row[s1_q.way].fields;
+            victim_push_o                       = 1'b1;
+            victim_push_page_o                  = {row[s1_q.way].tag, s1_q.set};
+            victim_push_fields_o                = row[s1_q.way].fields;
             victim_push_fields_o.referenced     = flags[s1_q.way].referenced;
             victim_push_fields_o.incompressible = flags[s1_q.way].incompressible;
-            flags_write                   = 1'b1;
-            flags_next[s1_q.way].dirty    = 1'b0;
+            flags_write                         = 1'b1;
+            flags_next[s1_q.way].dirty          = 1'b0;
           end
         end
 
@@ -504,15 +504,15 @@ module mtc_meta_pipe
               end else if (s1_q.req.commit.commit_if_clean && lock_job_abort) begin
                 rsp_d.status = MetaStatAborted;
               end else begin
-                ram_write   = 1'b1;
-                ram_way     = lock_job_way;
-                ram_row     = '{tag: lock_job_page[PageW-1:SetW], fields: s1_q.req.commit.fields};
+                ram_write = 1'b1;
+                ram_way = lock_job_way;
+                ram_row = '{tag: lock_job_page[PageW-1:SetW], fields: s1_q.req.commit.fields};
                 flags_write = 1'b1;
                 flags_next[lock_job_way] = '{
-                  valid: 1'b1,
-                  dirty: 1'b1,
-                  referenced: s1_q.req.commit.fields.referenced,
-                  incompressible: s1_q.req.commit.fields.incompressible
+                    valid: 1'b1,
+                    dirty: 1'b1,
+                    referenced: s1_q.req.commit.fields.referenced,
+                    incompressible: s1_q.req.commit.fields.incompressible
                 };
               end
             end
@@ -561,7 +561,7 @@ module mtc_meta_pipe
                       updated.referenced = 1'b1;
                       if (s1_q.req.op == MetaLookupWrite) begin
                         updated.incompressible = 1'b0;
-                        lock_abort = lock_hit;
+                        lock_abort             = lock_hit;
                         if (current.incompressible) flags_next[hit_way].dirty = 1'b1;
                       end
                       flags_next[hit_way].referenced     = 1'b1;
@@ -585,11 +585,11 @@ module mtc_meta_pipe
                       end else if (!lock_free_valid) begin
                         rsp_d.reason = RetryNoLock;
                       end else begin
-                        lock_take      = 1'b1;
+                        lock_take = 1'b1;
                         lock_take_kind = job_kind;
                         job_start_d.valid = 1'b1;
-                        job_start_d.kind  = job_kind;
-                        rsp_d.job    = lock_free_job;
+                        job_start_d.kind = job_kind;
+                        rsp_d.job = lock_free_job;
                         rsp_d.status = (s1_q.req.op == MetaLookupRead) ? MetaStatJob
                             : MetaStatRetry;
                         rsp_d.reason = RetryLocked;
@@ -644,9 +644,9 @@ module mtc_meta_pipe
                         default: ;
                       endcase
                       updated.state = PageQuarantined;
-                      ram_write   = 1'b1;
-                      ram_row     = '{tag: page[PageW-1:SetW], fields: updated};
-                      flags_next[hit_way].dirty          = 1'b1;
+                      ram_write = 1'b1;
+                      ram_row = '{tag: page[PageW-1:SetW], fields: updated};
+                      flags_next[hit_way].dirty = 1'b1;
                       flags_next[hit_way].incompressible = updated.incompressible;
                       rsp_d.fields = updated;
                     end
@@ -662,10 +662,10 @@ module mtc_meta_pipe
                       release_far = (current.state == PageFar)
                           || (current.state == PageQuarantined && current.size_class != '0);
                       release_push = release_frame || release_far;
-                      ram_write   = 1'b1;
-                      ram_row     = '{tag: page[PageW-1:SetW], fields: '0};
-                      flags_next[hit_way].dirty          = 1'b1;
-                      flags_next[hit_way].referenced     = 1'b0;
+                      ram_write = 1'b1;
+                      ram_row = '{tag: page[PageW-1:SetW], fields: '0};
+                      flags_next[hit_way].dirty = 1'b1;
+                      flags_next[hit_way].referenced = 1'b0;
                       flags_next[hit_way].incompressible = 1'b0;
                       rsp_d.fields = '0;
                     end
@@ -731,36 +731,36 @@ module mtc_meta_pipe
     logic [SectorW-1:0] sector;
   } release_t;
 
-  release_t   release_in;
-  release_t   release_head;
-  logic       release_full;
-  logic       release_empty;
-  logic [1:0] release_count;
-  logic       release_pop;
-  logic       frame_sent_q;
+  release_t       release_in;
+  release_t       release_head;
+  logic           release_full;
+  logic           release_empty;
+  logic     [1:0] release_count;
+  logic           release_pop;
+  logic           frame_sent_q;
 
   assign release_in = '{
-    frame_valid: release_frame,
-    frame: current.frame,
-    far_valid: release_far,
-    size_class: current.size_class,
-    sector: current.sector
-  };
+          frame_valid: release_frame,
+          frame: current.frame,
+          far_valid: release_far,
+          size_class: current.size_class,
+          sector: current.sector
+      };
 
   mtc_fifo #(
-    .Width($bits(release_t)),
-    .Depth(2)
+      .Width($bits(release_t)),
+      .Depth(2)
   ) u_release (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (release_push),
-    .data_i (release_in),
-    .full_o (release_full),
-    .pop_i  (release_pop),
-    .data_o (release_head),
-    .empty_o(release_empty),
-    .count_o(release_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (release_push),
+      .data_i (release_in),
+      .full_o (release_full),
+      .pop_i  (release_pop),
+      .data_o (release_head),
+      .empty_o(release_empty),
+      .count_o(release_count)
   );
 
   assign release_room = (release_count == '0);
@@ -809,10 +809,8 @@ module mtc_meta_pipe
   end
 
   `MTC_ASSERT(FillNeverHits, !(s1_q.valid && s1_q.kind == PipeFill && hit), clk_i, rst_ni)
-  `MTC_ASSERT(OneRequestPerCycle,
-              $onehot0({host_req_ready_o, mig_req_ready_o, ctrl_req_ready_o, inject_fill,
-                        inject_walk}),
-              clk_i, rst_ni)
+  `MTC_ASSERT(OneRequestPerCycle, $onehot0({host_req_ready_o, mig_req_ready_o, ctrl_req_ready_o,
+                                            inject_fill, inject_walk}), clk_i, rst_ni)
   `MTC_ASSERT(ReleaseHasRoom, !(release_push && release_full), clk_i, rst_ni)
   `MTC_ASSERT_STABLE(FreeStable, free_o.valid, free_ready_i, free_o, clk_i, rst_ni)
 endmodule

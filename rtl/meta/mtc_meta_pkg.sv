@@ -76,7 +76,7 @@ package mtc_meta_pkg;
   // Fields of a page whose own entry cannot be trusted
   function automatic meta_fields_t quarantined_fields();
     meta_fields_t fields;
-    fields = '0;
+    fields       = '0;
     fields.state = PageQuarantined;
     return fields;
   endfunction
@@ -86,10 +86,8 @@ package mtc_meta_pkg;
     return plru[0] ? {1'b1, plru[2]} : {1'b0, plru[1]};
   endfunction
 
-  function automatic logic [PlruW-1:0] plru_touch(
-    input logic [PlruW-1:0] plru,
-    input logic [WayW-1:0]  way
-  );
+  function automatic logic [PlruW-1:0] plru_touch(input logic [PlruW-1:0] plru,
+                                                  input logic [WayW-1:0] way);
     logic [PlruW-1:0] next;
     next = plru;
     if (!way[1]) begin

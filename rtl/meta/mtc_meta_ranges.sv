@@ -8,20 +8,20 @@ module mtc_meta_ranges
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
 (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
 
-  input  logic [BlockW-1:0] lookup_block_i,
-  output logic              lookup_hit_o,
-  input  logic [BlockW-1:0] fill_block_i,
-  output logic              fill_hit_o,
-  input  logic [BlockW-1:0] write_block_i,
-  output logic              write_hit_o,
+    input  logic [BlockW-1:0] lookup_block_i,
+    output logic              lookup_hit_o,
+    input  logic [BlockW-1:0] fill_block_i,
+    output logic              fill_hit_o,
+    input  logic [BlockW-1:0] write_block_i,
+    output logic              write_hit_o,
 
-  input  logic              insert_i,
-  input  logic [BlockW-1:0] insert_block_i,
-  output logic              insert_new_o
+    input  logic              insert_i,
+    input  logic [BlockW-1:0] insert_block_i,
+    output logic              insert_new_o
 );
   `include "mtc_assert.svh"
 
@@ -29,12 +29,8 @@ module mtc_meta_ranges
   logic [FailedRanges-1:0][BlockW-1:0] base_q;
   logic [FailedRanges-1:0][BlockW-1:0] mask_q;
 
-  function automatic logic covers(
-    input logic              valid,
-    input logic [BlockW-1:0] base,
-    input logic [BlockW-1:0] mask,
-    input logic [BlockW-1:0] block
-  );
+  function automatic logic covers(input logic valid, input logic [BlockW-1:0] base,
+                                  input logic [BlockW-1:0] mask, input logic [BlockW-1:0] block);
     return valid && (((base ^ block) & mask) == '0);
   endfunction
 
@@ -46,7 +42,7 @@ module mtc_meta_ranges
     insert_new_o = 1'b0;
     for (int range = 0; range < FailedRanges; range++) begin
       lookup_hit_o |= covers(valid_q[range], base_q[range], mask_q[range], lookup_block_i);
-      fill_hit_o  |= covers(valid_q[range], base_q[range], mask_q[range], fill_block_i);
+      fill_hit_o |= covers(valid_q[range], base_q[range], mask_q[range], fill_block_i);
       write_hit_o |= covers(valid_q[range], base_q[range], mask_q[range], write_block_i);
     end
     insert_new_o = insert_i;
@@ -58,10 +54,10 @@ module mtc_meta_ranges
   end
 
   // Merge choice
-  logic [FailedRanges-1:0][BlockW-1:0] merged_mask;
-  logic                                free_valid;
-  logic [$clog2(FailedRanges)-1:0]     free_range;
-  logic [$clog2(FailedRanges)-1:0]     merge_range;
+  logic [        FailedRanges-1:0][BlockW-1:0] merged_mask;
+  logic                                        free_valid;
+  logic [$clog2(FailedRanges)-1:0]             free_range;
+  logic [$clog2(FailedRanges)-1:0]             merge_range;
 
   always_comb begin
     free_valid  = 1'b0;

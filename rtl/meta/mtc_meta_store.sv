@@ -3,43 +3,43 @@ module mtc_meta_store
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
 (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // set read in stage 0
-  input  logic                             read_i,
-  input  logic [SetW-1:0]                  read_set_i,
-  output way_row_t [CacheWays-1:0]         row_o,
+    // set read in stage 0
+    input  logic                     read_i,
+    input  logic     [     SetW-1:0] read_set_i,
+    output way_row_t [CacheWays-1:0] row_o,
 
-  // flags of the stage 1 set
-  input  logic [SetW-1:0]                  set_i,
-  output way_flags_t [CacheWays-1:0]       flags_o,
-  output logic [PlruW-1:0]                 plru_o,
-  input  logic                             flags_write_i,
-  input  way_flags_t [CacheWays-1:0]       flags_i,
-  input  logic [PlruW-1:0]                 plru_i,
+    // flags of the stage 1 set
+    input  logic       [     SetW-1:0] set_i,
+    output way_flags_t [CacheWays-1:0] flags_o,
+    output logic       [    PlruW-1:0] plru_o,
+    input  logic                       flags_write_i,
+    input  way_flags_t [CacheWays-1:0] flags_i,
+    input  logic       [    PlruW-1:0] plru_i,
 
-  // one way written in the cycle after stage 1 decides it
-  input  logic                             write_i,
-  input  logic [SetW-1:0]                  write_set_i,
-  input  logic [WayW-1:0]                  write_way_i,
-  input  way_row_t                         write_row_i,
-  output logic                             busy_o,
+    // one way written in the cycle after stage 1 decides it
+    input  logic                write_i,
+    input  logic     [SetW-1:0] write_set_i,
+    input  logic     [WayW-1:0] write_way_i,
+    input  way_row_t            write_row_i,
+    output logic                busy_o,
 
-  input  logic                             clear_i,
-  input  logic [SetW-1:0]                  scan_set_i,
-  output logic [CacheWays-1:0]             scan_dirty_o
+    input  logic                 clear_i,
+    input  logic [     SetW-1:0] scan_set_i,
+    output logic [CacheWays-1:0] scan_dirty_o
 );
   `include "mtc_assert.svh"
 
   localparam int unsigned RowW = $bits(way_row_t);
 
   // Pending write
-  logic            write_q;
-  logic [SetW-1:0] write_set_q;
-  logic [WayW-1:0] write_way_q;
-  way_row_t        write_row_q;
-  logic [SetW-1:0] read_set_q;
+  logic                write_q;
+  logic     [SetW-1:0] write_set_q;
+  logic     [WayW-1:0] write_way_q;
+  way_row_t            write_row_q;
+  logic     [SetW-1:0] read_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -70,15 +70,15 @@ module mtc_meta_store
     assign enable = read_i || (write_q && (write_way_q == WayW'(way)));
 
     mtc_ram_sp #(
-      .Width(RowW),
-      .Depth(CacheSets)
+        .Width(RowW),
+        .Depth(CacheSets)
     ) u_ram (
-      .clk_i       (clk_i),
-      .enable_i    (enable),
-      .write_i     (write_q),
-      .addr_i      (write_q ? write_set_q : read_set_i),
-      .write_data_i(write_row_q),
-      .read_data_o (read_data)
+        .clk_i       (clk_i),
+        .enable_i    (enable),
+        .write_i     (write_q),
+        .addr_i      (write_q ? write_set_q : read_set_i),
+        .write_data_i(write_row_q),
+        .read_data_o (read_data)
     );
 
     assign ram_row[way] = read_data;
@@ -140,16 +140,16 @@ module mtc_meta_store
   end
 
   mtc_ram_1r1w #(
-    .Width(SetBitsW),
-    .Depth(CacheSets)
+      .Width(SetBitsW),
+      .Depth(CacheSets)
   ) u_bits (
-    .clk_i       (clk_i),
-    .write_i     (flags_write_i),
-    .write_addr_i(set_i),
-    .write_data_i(write_bits),
-    .read_i      (read_i),
-    .read_addr_i (read_set_i),
-    .read_data_o (ram_bits)
+      .clk_i       (clk_i),
+      .write_i     (flags_write_i),
+      .write_addr_i(set_i),
+      .write_data_i(write_bits),
+      .read_i      (read_i),
+      .read_addr_i (read_set_i),
+      .read_data_o (ram_bits)
   );
 
   // Stage 1 writes the flags while stage 0 reads the next set, and the RAM
@@ -173,11 +173,11 @@ module mtc_meta_store
   // nothing downstream sees them.
   for (genvar way = 0; way < CacheWays; way++) begin : g_flags
     assign flags_o[way] = '{
-      valid: valid[way],
-      dirty: dirty[way],
-      referenced: valid[way] && bits.referenced[way],
-      incompressible: valid[way] && bits.incompressible[way]
-    };
+            valid: valid[way],
+            dirty: dirty[way],
+            referenced: valid[way] && bits.referenced[way],
+            incompressible: valid[way] && bits.incompressible[way]
+        };
   end
 
   assign plru_o = (valid == '0) ? '0 : bits.plru;

@@ -9,54 +9,54 @@ module mtc_meta_victim
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  mtc_cfg_t             cfg_i,
+    input logic     clk_i,
+    input logic     rst_ni,
+    input mtc_cfg_t cfg_i,
 
-  // lookup by the stage 1 operation
-  input  logic [PageW-1:0]     page_i,
-  output logic                 match_o,
-  output meta_fields_t         match_fields_o,
-  output logic                 full_o,
-  output logic                 empty_o,
+    // lookup by the stage 1 operation
+    input  logic         [PageW-1:0] page_i,
+    output logic                     match_o,
+    output meta_fields_t             match_fields_o,
+    output logic                     full_o,
+    output logic                     empty_o,
 
-  // victims from stage 1
-  input  logic                 push_i,
-  input  logic [PageW-1:0]     push_page_i,
-  input  meta_fields_t         push_fields_i,
+    // victims from stage 1
+    input logic                     push_i,
+    input logic         [PageW-1:0] push_page_i,
+    input meta_fields_t             push_fields_i,
 
-  // events
-  output logic                 slot_free_o,
-  output logic                 done_valid_o,
-  output logic [SetW-1:0]      done_set_o,
+    // events
+    output logic            slot_free_o,
+    output logic            done_valid_o,
+    output logic [SetW-1:0] done_set_o,
 
-  // flush completion
-  input  logic                 flush_mark_i,
-  output logic                 flush_pending_o,
+    // flush completion
+    input  logic flush_mark_i,
+    output logic flush_pending_o,
 
-  // table initialization
-  input  logic                 init_start_i,
-  output logic                 init_busy_o,
-  output logic                 init_failed_o,
+    // table initialization
+    input  logic init_start_i,
+    output logic init_busy_o,
+    output logic init_failed_o,
 
-  // failed ranges
-  output logic [BlockW-1:0]    range_block_o,
-  input  logic                 range_hit_i,
-  output logic                 range_insert_o,
-  output logic [BlockW-1:0]    range_insert_block_o,
-  input  logic                 range_insert_new_i,
+    // failed ranges
+    output logic [BlockW-1:0] range_block_o,
+    input  logic              range_hit_i,
+    output logic              range_insert_o,
+    output logic [BlockW-1:0] range_insert_block_o,
+    input  logic              range_insert_new_i,
 
-  // near writes
-  output logic                 aw_valid_o,
-  output near_ax_t             aw_o,
-  input  logic                 aw_ready_i,
-  output logic                 w_valid_o,
-  output near_w_t              w_o,
-  input  logic                 w_ready_i,
-  input  logic                 b_valid_i,
-  input  near_b_t              b_i,
+    // near writes
+    output logic     aw_valid_o,
+    output near_ax_t aw_o,
+    input  logic     aw_ready_i,
+    output logic     w_valid_o,
+    output near_w_t  w_o,
+    input  logic     w_ready_i,
+    input  logic     b_valid_i,
+    input  near_b_t  b_i,
 
-  output err_report_t          err_o
+    output err_report_t err_o
 );
   `include "mtc_assert.svh"
 
@@ -72,22 +72,22 @@ module mtc_meta_victim
   } wdesc_t;
 
   // Slots
-  logic [VictimSlots-1:0]                valid_q;
-  logic [VictimSlots-1:0][PageW-1:0]     page_q;
-  meta_fields_t [VictimSlots-1:0]        fields_q;
-  logic [VictimSlots-1:0]                pending_q;
-  logic [VictimSlots-1:0]                flight_q;
-  logic [VictimSlots-1:0]                again_q;
-  logic [VictimSlots-1:0]                flush_q;
-  logic [VictimSlots-1:0][AttemptW-1:0]  failures_q;
+  logic         [VictimSlots-1:0]               valid_q;
+  logic         [VictimSlots-1:0][   PageW-1:0] page_q;
+  meta_fields_t [VictimSlots-1:0]               fields_q;
+  logic         [VictimSlots-1:0]               pending_q;
+  logic         [VictimSlots-1:0]               flight_q;
+  logic         [VictimSlots-1:0]               again_q;
+  logic         [VictimSlots-1:0]               flush_q;
+  logic         [VictimSlots-1:0][AttemptW-1:0] failures_q;
 
   // Lookups
-  logic [VictimW-1:0] match_slot;
-  logic               push_match;
-  logic [VictimW-1:0] push_slot;
-  logic [VictimW-1:0] free_slot;
-  logic               send_valid;
-  logic [VictimW-1:0] send_slot;
+  logic         [    VictimW-1:0]               match_slot;
+  logic                                         push_match;
+  logic         [    VictimW-1:0]               push_slot;
+  logic         [    VictimW-1:0]               free_slot;
+  logic                                         send_valid;
+  logic         [    VictimW-1:0]               send_slot;
 
   always_comb begin
     match_o    = 1'b0;
@@ -123,71 +123,71 @@ module mtc_meta_victim
   assign flush_pending_o = (flush_q != '0);
 
   // Address stage
-  logic                 aw_valid_q;
-  near_ax_t             aw_q;
-  logic                 aw_free;
-  logic [NearAddrW-1:0] send_addr;
-  logic                 send_load;
-  logic                 send_drop;
-  logic                 init_load;
-  wdesc_t               send_desc;
-  wdesc_t               init_desc;
-  logic                 wq_full;
-  logic                 wq_empty;
-  wdesc_t               wq_head;
-  logic                 wq_pop;
-  logic [2:0]           wq_count;
+  logic                        aw_valid_q;
+  near_ax_t                    aw_q;
+  logic                        aw_free;
+  logic        [NearAddrW-1:0] send_addr;
+  logic                        send_load;
+  logic                        send_drop;
+  logic                        init_load;
+  wdesc_t                      send_desc;
+  wdesc_t                      init_desc;
+  logic                        wq_full;
+  logic                        wq_empty;
+  wdesc_t                      wq_head;
+  logic                        wq_pop;
+  logic        [          2:0] wq_count;
 
-  meta_entry_t send_entry;
+  meta_entry_t                 send_entry;
 
   mtc_secded_enc u_enc (
-    .fields_i(fields_q[send_slot]),
-    .entry_o (send_entry)
+      .fields_i(fields_q[send_slot]),
+      .entry_o (send_entry)
   );
 
-  assign aw_free       = !aw_valid_q || aw_ready_i;
-  assign send_addr     = entry_addr(cfg_i.table_base, page_q[send_slot]);
+  assign aw_free = !aw_valid_q || aw_ready_i;
+  assign send_addr = entry_addr(cfg_i.table_base, page_q[send_slot]);
   assign range_block_o = entry_block(send_addr);
-  assign send_drop     = send_valid && range_hit_i;
-  assign send_load     = send_valid && !range_hit_i && aw_free && !wq_full;
+  assign send_drop = send_valid && range_hit_i;
+  assign send_load = send_valid && !range_hit_i && aw_free && !wq_full;
 
   assign send_desc = '{
-    init: 1'b0,
-    beats: BeatCountW'(1),
-    entry: send_entry,
-    offset: send_addr[5:4],
-    last_entries: '0
-  };
+          init: 1'b0,
+          beats: BeatCountW'(1),
+          entry: send_entry,
+          offset: send_addr[5:4],
+          last_entries: '0
+      };
 
   // Table initialization
-  logic                  init_active_q;
-  logic [TableLineW:0]   init_left_q;
-  logic [NearAddrW-1:0]  init_addr_q;
+  logic                            init_active_q;
+  logic [            TableLineW:0] init_left_q;
+  logic [           NearAddrW-1:0] init_addr_q;
   logic [$clog2(InitBursts+1)-1:0] init_flight_q;
-  logic                  init_failed_q;
-  logic [BeatCountW-1:0] init_room;
-  logic [BeatCountW-1:0] init_beats;
-  logic                  init_final;
-  logic [1:0]            init_tail;
-  logic                  init_block_full;
-  logic                  init_b;
-  logic                  init_b_error;
-  logic [BlockW-1:0]     init_b_block;
+  logic                            init_failed_q;
+  logic [          BeatCountW-1:0] init_room;
+  logic [          BeatCountW-1:0] init_beats;
+  logic                            init_final;
+  logic [                     1:0] init_tail;
+  logic                            init_block_full;
+  logic                            init_b;
+  logic                            init_b_error;
+  logic [              BlockW-1:0] init_b_block;
 
-  assign init_room  = BeatCountW'(LinesPerPage) - BeatCountW'(init_addr_q[11:6]);
+  assign init_room = BeatCountW'(LinesPerPage) - BeatCountW'(init_addr_q[11:6]);
   assign init_final = (init_left_q <= (TableLineW + 1)'(init_room));
   assign init_beats = init_final ? BeatCountW'(init_left_q) : init_room;
-  assign init_tail  = cfg_i.page_count[1:0];
+  assign init_tail = cfg_i.page_count[1:0];
   assign init_load  = init_active_q && (init_left_q != '0) && !send_valid && aw_free && !wq_full
       && (32'(init_flight_q) < InitBursts) && !init_block_full;
 
   assign init_desc = '{
-    init: 1'b1,
-    beats: init_beats,
-    entry: '0,
-    offset: '0,
-    last_entries: (init_final && init_tail != '0) ? 4'((1 << init_tail) - 1) : 4'hf
-  };
+          init: 1'b1,
+          beats: init_beats,
+          entry: '0,
+          offset: '0,
+          last_entries: (init_final && init_tail != '0) ? 4'((1 << init_tail) - 1) : 4'hf
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,19 +218,19 @@ module mtc_meta_victim
   // Init bursts answer in order on their single ID, so a FIFO of their table
   // blocks names the block of each B.
   mtc_fifo #(
-    .Width(BlockW),
-    .Depth(InitBursts)
+      .Width(BlockW),
+      .Depth(InitBursts)
   ) u_init_blocks (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (init_load),
-    .data_i (entry_block(init_addr_q)),
-    .full_o (init_block_full),
-    .pop_i  (init_b),
-    .data_o (init_b_block),
-    .empty_o(),
-    .count_o()
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (init_load),
+      .data_i (entry_block(init_addr_q)),
+      .full_o (init_block_full),
+      .pop_i  (init_b),
+      .data_o (init_b_block),
+      .empty_o(),
+      .count_o()
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,8 +256,11 @@ module mtc_meta_victim
         end
         if (init_b_error) init_failed_q <= 1'b1;
       end
-      init_flight_q <= init_flight_q + $bits(init_flight_q)'(init_load)
-          - $bits(init_flight_q)'(init_b);
+      init_flight_q <= init_flight_q + $bits(
+          init_flight_q
+      )'(init_load) - $bits(
+          init_flight_q
+      )'(init_b);
     end
   end
 
@@ -266,25 +269,25 @@ module mtc_meta_victim
 
   // W queue
   mtc_fifo #(
-    .Width($bits(wdesc_t)),
-    .Depth(4)
+      .Width($bits(wdesc_t)),
+      .Depth(4)
   ) u_wq (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .clear_i(1'b0),
-    .push_i (send_load || init_load),
-    .data_i (send_load ? send_desc : init_desc),
-    .full_o (wq_full),
-    .pop_i  (wq_pop),
-    .data_o (wq_head),
-    .empty_o(wq_empty),
-    .count_o(wq_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .push_i (send_load || init_load),
+      .data_i (send_load ? send_desc : init_desc),
+      .full_o (wq_full),
+      .pop_i  (wq_pop),
+      .data_o (wq_head),
+      .empty_o(wq_empty),
+      .count_o(wq_count)
   );
 
   // W beats of an AW start only once that AW has been accepted
   logic [BeatCountW-1:0] w_beat_q;
   logic                  w_last;
-  logic [2:0]            w_credit_q;
+  logic [           2:0] w_credit_q;
   logic                  aw_fire;
 
   assign aw_fire   = aw_valid_q && aw_ready_i;
@@ -307,11 +310,11 @@ module mtc_meta_victim
     w_o.last = w_last;
     if (wq_head.init) begin
       for (int entry = 0; entry < 4; entry++) begin
-        if (!w_last || wq_head.last_entries[entry]) w_o.strb[entry*EntryBytes +: EntryBytes] = '1;
+        if (!w_last || wq_head.last_entries[entry]) w_o.strb[entry*EntryBytes+:EntryBytes] = '1;
       end
     end else begin
-      w_o.data[{wq_head.offset, 7'd0} +: EntryW]            = wq_head.entry;
-      w_o.strb[{wq_head.offset, 4'd0} +: EntryBytes] = '1;
+      w_o.data[{wq_head.offset, 7'd0}+:EntryW]     = wq_head.entry;
+      w_o.strb[{wq_head.offset, 4'd0}+:EntryBytes] = '1;
     end
   end
 
@@ -322,19 +325,20 @@ module mtc_meta_victim
   logic               b_error;
   logic               b_final;
 
-  assign b_wb         = b_valid_i && (b_i.id[NearTagW-1:NearTagW-2] == NearKindWb);
-  assign b_slot       = b_i.id[VictimW-1:0];
-  assign b_error      = (b_i.resp == RespSlverr) || (b_i.resp == RespDecerr);
-  assign b_final      = b_wb && b_error && (failures_q[b_slot] == AttemptW'(WbAttempts - 1));
-  assign init_b       = b_valid_i && (b_i.id[NearTagW-1:NearTagW-2] == NearKindInit);
+  assign b_wb = b_valid_i && (b_i.id[NearTagW-1:NearTagW-2] == NearKindWb);
+  assign b_slot = b_i.id[VictimW-1:0];
+  assign b_error = (b_i.resp == RespSlverr) || (b_i.resp == RespDecerr);
+  assign b_final = b_wb && b_error && (failures_q[b_slot] == AttemptW'(WbAttempts - 1));
+  assign init_b = b_valid_i && (b_i.id[NearTagW-1:NearTagW-2] == NearKindInit);
   assign init_b_error = init_b && b_error;
 
-  assign range_insert_o       = b_final || init_b_error;
-  assign range_insert_block_o = b_final ? entry_block(entry_addr(cfg_i.table_base, page_q[b_slot]))
-      : init_b_block;
+  assign range_insert_o = b_final || init_b_error;
+  assign range_insert_block_o = b_final ? entry_block(
+      entry_addr(cfg_i.table_base, page_q[b_slot])
+  ) : init_b_block;
 
   assign done_valid_o = b_wb && !b_error && !again_q[b_slot];
-  assign done_set_o   = page_q[b_slot][SetW-1:0];
+  assign done_set_o = page_q[b_slot][SetW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,8 +428,8 @@ module mtc_meta_victim
   for (genvar first = 0; first < VictimSlots; first++) begin : g_unique
     for (genvar second = first + 1; second < VictimSlots; second++) begin : g_pair
       `MTC_ASSERT(OneWriteBackPerEntry,
-                  !(valid_q[first] && valid_q[second] && page_q[first] == page_q[second]),
-                  clk_i, rst_ni)
+                  !(valid_q[first] && valid_q[second] && page_q[first] == page_q[second]), clk_i,
+                  rst_ni)
     end
   end
 

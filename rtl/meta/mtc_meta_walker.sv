@@ -6,33 +6,33 @@ module mtc_meta_walker
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                 start_flush_i,
-  input  logic                 start_init_i,
-  input  logic [MetaTagW-1:0]  start_tag_i,
+    input logic                start_flush_i,
+    input logic                start_init_i,
+    input logic [MetaTagW-1:0] start_tag_i,
 
-  output logic [SetW-1:0]      scan_set_o,
-  input  logic [CacheWays-1:0] scan_dirty_i,
-  output logic                 walk_valid_o,
-  output logic [SetW-1:0]      walk_set_o,
-  output logic [WayW-1:0]      walk_way_o,
-  input  logic                 walk_accept_i,
+    output logic [     SetW-1:0] scan_set_o,
+    input  logic [CacheWays-1:0] scan_dirty_i,
+    output logic                 walk_valid_o,
+    output logic [     SetW-1:0] walk_set_o,
+    output logic [     WayW-1:0] walk_way_o,
+    input  logic                 walk_accept_i,
 
-  input  logic                 pipe_empty_i,
-  input  logic                 mshr_idle_i,
-  input  logic                 victim_empty_i,
-  output logic                 flush_mark_o,
-  input  logic                 flush_pending_i,
-  output logic                 clear_o,
-  output logic                 init_start_o,
-  input  logic                 init_busy_i,
-  input  logic                 init_failed_i,
+    input  logic pipe_empty_i,
+    input  logic mshr_idle_i,
+    input  logic victim_empty_i,
+    output logic flush_mark_o,
+    input  logic flush_pending_i,
+    output logic clear_o,
+    output logic init_start_o,
+    input  logic init_busy_i,
+    input  logic init_failed_i,
 
-  output logic                 busy_o,
-  output logic                 block_all_o,
-  output meta_rsp_t            rsp_o
+    output logic      busy_o,
+    output logic      block_all_o,
+    output meta_rsp_t rsp_o
 );
   `include "mtc_assert.svh"
 
@@ -46,12 +46,12 @@ module mtc_meta_walker
     WalkInitWrite
   } walk_state_e;
 
-  walk_state_e         state_q;
-  logic [SetW-1:0]     set_q;
-  logic [1:0]          settle_q;
-  logic                last_q;
-  logic [MetaTagW-1:0] tag_q;
-  logic [WayW-1:0]     dirty_way;
+  walk_state_e                state_q;
+  logic        [    SetW-1:0] set_q;
+  logic        [         1:0] settle_q;
+  logic                       last_q;
+  logic        [MetaTagW-1:0] tag_q;
+  logic        [    WayW-1:0] dirty_way;
 
   always_comb begin
     dirty_way = '0;

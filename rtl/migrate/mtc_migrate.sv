@@ -313,23 +313,23 @@ module mtc_migrate
   assign background_start = job_start_i.valid && (job_start_i.kind inside {JobDemote, JobPromoteBg});
 
   mtc_migrate_bucket u_bucket (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (cfg_i.enable),
-      .rate_bytes_i (cfg_i.bw_bytes),
-      .burst_bytes_i(cfg_i.bw_burst),
-      .ctl_i        (ctl),
-      .reserve_ok_o (reserve_ok),
-      .reserve_i    (reserve),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (cfg_i.enable),
+      .rate_bytes_i  (cfg_i.bw_bytes),
+      .burst_bytes_i (cfg_i.bw_burst),
+      .ctl_i         (ctl),
+      .reserve_ok_o  (reserve_ok),
+      .reserve_i     (reserve),
       .reserve_drop_i(reserve_drop),
-      .start_i      (background_start),
-      .start_job_i  (job_start_i.job),
-      .admit_i      (admit),
-      .admit_job_i  (admit_job),
-      .admit_bytes_i(admit_bytes),
-      .issue_i      (issue),
-      .issue_job_i  (issue_job),
-      .issue_bytes_i(issue_bytes)
+      .start_i       (background_start),
+      .start_job_i   (job_start_i.job),
+      .admit_i       (admit),
+      .admit_job_i   (admit_job),
+      .admit_bytes_i (admit_bytes),
+      .issue_i       (issue),
+      .issue_job_i   (issue_job),
+      .issue_bytes_i (issue_bytes)
   );
 
   mtc_migrate_stream u_stream (
@@ -406,59 +406,59 @@ module mtc_migrate
   );
 
   mtc_migrate_near u_near (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .frame_base_i      (cfg_i.frame_base),
-      .frames_short_i    (frames_short_q),
-      .write_valid_i     (write_valid),
-      .write_job_i       (write_job),
-      .write_frame_i     (write_frame),
-      .write_line_i      (write_line),
-      .write_data_i      (write_data),
-      .write_background_i(write_background),
-      .write_ready_o     (write_ready),
-      .read_go_i         (read_go),
-      .read_stop_i       (read_stop),
-      .read_job_i        (read_job),
-      .read_frame_i      (read_frame),
-      .comp_line_o       (comp_line_o),
-      .comp_line_ready_i (comp_line_ready_i),
-      .clear_i           (job_start),
-      .write_busy_o      (near_write_busy),
-      .error_o           (near_error),
-      .busy_o            (near_busy),
-      .read_issue_o      (issue[IssueNearRead]),
-      .read_issue_job_o  (issue_job[IssueNearRead]),
-      .read_issue_bytes_o(issue_bytes[IssueNearRead]),
-      .write_issue_o     (issue[IssueNearWrite]),
-      .write_issue_job_o (issue_job[IssueNearWrite]),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .frame_base_i       (cfg_i.frame_base),
+      .frames_short_i     (frames_short_q),
+      .write_valid_i      (write_valid),
+      .write_job_i        (write_job),
+      .write_frame_i      (write_frame),
+      .write_line_i       (write_line),
+      .write_data_i       (write_data),
+      .write_background_i (write_background),
+      .write_ready_o      (write_ready),
+      .read_go_i          (read_go),
+      .read_stop_i        (read_stop),
+      .read_job_i         (read_job),
+      .read_frame_i       (read_frame),
+      .comp_line_o        (comp_line_o),
+      .comp_line_ready_i  (comp_line_ready_i),
+      .clear_i            (job_start),
+      .write_busy_o       (near_write_busy),
+      .error_o            (near_error),
+      .busy_o             (near_busy),
+      .read_issue_o       (issue[IssueNearRead]),
+      .read_issue_job_o   (issue_job[IssueNearRead]),
+      .read_issue_bytes_o (issue_bytes[IssueNearRead]),
+      .write_issue_o      (issue[IssueNearWrite]),
+      .write_issue_job_o  (issue_job[IssueNearWrite]),
       .write_issue_bytes_o(issue_bytes[IssueNearWrite]),
-      .near_req_o        (near_req_o),
-      .near_rsp_i        (near_rsp_i)
+      .near_req_o         (near_req_o),
+      .near_rsp_i         (near_rsp_i)
   );
 
   mtc_migrate_far u_far (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .ctl_i            (ctl),
-      .holds_buffer_i   (stream_holds),
-      .buffer_i         (stream_buffer),
-      .read_start_i     (far_read_start),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctl_i              (ctl),
+      .holds_buffer_i     (stream_holds),
+      .buffer_i           (stream_buffer),
+      .read_start_i       (far_read_start),
       .read_issue_o       (issue[IssueFarRead]),
       .read_issue_job_o   (issue_job[IssueFarRead]),
       .read_issue_bytes_o (issue_bytes[IssueFarRead]),
       .write_issue_o      (issue[IssueFarWrite]),
       .write_issue_job_o  (issue_job[IssueFarWrite]),
       .write_issue_bytes_o(issue_bytes[IssueFarWrite]),
-      .beat_o           (decomp_beat_o),
-      .comp_beat_i      (comp_beat_i),
-      .comp_beat_ready_o(comp_beat_ready_o),
-      .write_done_o     (far_write_done),
-      .write_error_o    (far_write_error),
-      .write_busy_o     (far_write_busy),
-      .busy_o           (far_busy),
-      .far_req_o        (far_req_o),
-      .far_rsp_i        (far_rsp_i)
+      .beat_o             (decomp_beat_o),
+      .comp_beat_i        (comp_beat_i),
+      .comp_beat_ready_o  (comp_beat_ready_o),
+      .write_done_o       (far_write_done),
+      .write_error_o      (far_write_error),
+      .write_busy_o       (far_write_busy),
+      .busy_o             (far_busy),
+      .far_req_o          (far_req_o),
+      .far_rsp_i          (far_rsp_i)
   );
 
   always_comb begin
@@ -591,7 +591,7 @@ module mtc_migrate
     end
   end
 
-  assign err_o = err_q;
+  assign err_o    = err_q;
 
   assign events_o = events_q;
 
@@ -630,9 +630,9 @@ module mtc_migrate
   // takes the slot from its prefetch, so a free in those cycles counts too.
   localparam int unsigned FreeHistory = 2;
 
-  logic            slot_free_fire;
-  logic [Jobs-1:0] slot_freed_q;
-  logic [Jobs-1:0] holds_slot;
+  logic                                slot_free_fire;
+  logic [       Jobs-1:0]              slot_freed_q;
+  logic [       Jobs-1:0]              holds_slot;
 
   logic [FreeHistory-1:0]              free_seen_q;
   logic [FreeHistory-1:0][SectorW-1:0] free_sector_q;

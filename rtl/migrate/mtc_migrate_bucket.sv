@@ -16,20 +16,20 @@ module mtc_migrate_bucket
     input job_ctl_t [Jobs-1:0] ctl_i,
 
     // reservations of the sweep, and the jobs they start
-    output logic       reserve_ok_o,
-    input  logic       reserve_i,
-    input  logic       reserve_drop_i,
-    input  logic       start_i,
+    output logic            reserve_ok_o,
+    input  logic            reserve_i,
+    input  logic            reserve_drop_i,
+    input  logic            start_i,
     input  logic [JobW-1:0] start_job_i,
 
     // exact byte counts at the stream buffer and compressor grants
-    input logic [Admitters-1:0]             admit_i,
-    input logic [Admitters-1:0][  JobW-1:0] admit_job_i,
+    input logic [Admitters-1:0]              admit_i,
+    input logic [Admitters-1:0][   JobW-1:0] admit_job_i,
     input logic [Admitters-1:0][ChargeW-1:0] admit_bytes_i,
 
     // bursts as they are loaded for issue
-    input logic [Issuers-1:0]             issue_i,
-    input logic [Issuers-1:0][  JobW-1:0] issue_job_i,
+    input logic [Issuers-1:0]              issue_i,
+    input logic [Issuers-1:0][   JobW-1:0] issue_job_i,
     input logic [Issuers-1:0][ChargeW-1:0] issue_bytes_i
 );
   `include "mtc_assert.svh"
@@ -64,18 +64,18 @@ module mtc_migrate_bucket
   end
 
   // Per-job and total draws
-  logic [Jobs-1:0][DrawW-1:0] job_draw;
-  logic [Jobs-1:0][DrawW-1:0] job_draw_q;
-  logic [   DrawW-1:0]        draw;
-  logic [   DrawW-1:0]        draw_q;
-  logic [    Jobs-1:0]        release_q;
+  logic [ Jobs-1:0][DrawW-1:0] job_draw;
+  logic [ Jobs-1:0][DrawW-1:0] job_draw_q;
+  logic [DrawW-1:0]            draw;
+  logic [DrawW-1:0]            draw_q;
+  logic [ Jobs-1:0]            release_q;
 
   always_comb begin
     draw = '0;
     for (int j = 0; j < Jobs; j++) job_draw[j] = '0;
     for (int k = 0; k < Issuers; k++) begin
       if (issue_q[k]) begin
-        draw = draw + DrawW'(issue_bytes_q[k]);
+        draw                     = draw + DrawW'(issue_bytes_q[k]);
         job_draw[issue_job_q[k]] = job_draw[issue_job_q[k]] + DrawW'(issue_bytes_q[k]);
       end
     end
@@ -199,7 +199,7 @@ module mtc_migrate_bucket
   logic [    NeedW-1:0] need_q;
   logic                 room_q;
   logic [CooldownW-1:0] cooldown_q;
-  logic [ LevelW-1:0]   depth_q;
+  logic [   LevelW-1:0] depth_q;
   logic                 depth_changed;
 
   assign depth_changed = (depth_q != ceiling);
@@ -218,11 +218,11 @@ module mtc_migrate_bucket
       reserved_q <= (NeedW'(remaining_q[0]) + NeedW'(remaining_q[1]))
                   + (NeedW'(remaining_q[2]) + NeedW'(remaining_q[3]))
                   + (pending_q ? NeedW'(AdmitBytes) : '0);
-      held_q     <= reserved_q + NeedW'(debt_q);
-      need_q     <= reserved_q + (NeedW'(debt_q) + NeedW'(AdmitBytes));
-      room_q     <= level_q >= LevelW'(need_q);
-      depth_q    <= ceiling;
-      limit_q    <= (LevelW'(held_q) > ceiling) ? LevelW'(held_q) : ceiling;
+      held_q <= reserved_q + NeedW'(debt_q);
+      need_q <= reserved_q + (NeedW'(debt_q) + NeedW'(AdmitBytes));
+      room_q <= level_q >= LevelW'(need_q);
+      depth_q <= ceiling;
+      limit_q <= (LevelW'(held_q) > ceiling) ? LevelW'(held_q) : ceiling;
       if (reserve_i || depth_changed) cooldown_q <= CooldownW'(Cooldown);
       else if (cooldown_q != '0) cooldown_q <= cooldown_q - 1'b1;
       if (reserve_i) settle_q <= CooldownW'(Cooldown);

@@ -10,18 +10,18 @@ module mtc_migrate_far
     input logic clk_i,
     input logic rst_ni,
 
-    input  job_ctl_t [   Jobs-1:0]                 ctl_i,
-    input  logic     [   Jobs-1:0]                 holds_buffer_i,
-    input  logic     [   Jobs-1:0][StreamBufW-1:0] buffer_i,
-    input  logic     [   Jobs-1:0]                 read_start_i,
+    input job_ctl_t [Jobs-1:0]                 ctl_i,
+    input logic     [Jobs-1:0]                 holds_buffer_i,
+    input logic     [Jobs-1:0][StreamBufW-1:0] buffer_i,
+    input logic     [Jobs-1:0]                 read_start_i,
 
     // bursts for the bandwidth cap
-    output logic                                   read_issue_o,
-    output logic     [   JobW-1:0]                 read_issue_job_o,
-    output logic     [ChargeW-1:0]                 read_issue_bytes_o,
-    output logic                                   write_issue_o,
-    output logic     [   JobW-1:0]                 write_issue_job_o,
-    output logic     [ChargeW-1:0]                 write_issue_bytes_o,
+    output logic               read_issue_o,
+    output logic [   JobW-1:0] read_issue_job_o,
+    output logic [ChargeW-1:0] read_issue_bytes_o,
+    output logic               write_issue_o,
+    output logic [   JobW-1:0] write_issue_job_o,
+    output logic [ChargeW-1:0] write_issue_bytes_o,
 
     output stream_beat_t beat_o,
 
@@ -287,19 +287,19 @@ module mtc_migrate_far
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_state_q  <= WrIdle;
-      writer_q       <= '0;
-      write_plan_q   <= '0;
-      aw_issued_q    <= '0;
-      w_needed_q     <= '0;
-      w_sent_q       <= '0;
-      w_in_burst_q   <= '0;
-      w_second_q     <= 1'b0;
-      write_count_q  <= '0;
-      write_error_q  <= '0;
-      write_done_q   <= '0;
-      aw_valid_q     <= 1'b0;
-      aw_q           <= '0;
+      write_state_q <= WrIdle;
+      writer_q      <= '0;
+      write_plan_q  <= '0;
+      aw_issued_q   <= '0;
+      w_needed_q    <= '0;
+      w_sent_q      <= '0;
+      w_in_burst_q  <= '0;
+      w_second_q    <= 1'b0;
+      write_count_q <= '0;
+      write_error_q <= '0;
+      write_done_q  <= '0;
+      aw_valid_q    <= 1'b0;
+      aw_q          <= '0;
     end else begin
       write_done_q <= '0;
       if (aw_valid_q && far_rsp_i.aw_ready) aw_valid_q <= 1'b0;
@@ -386,13 +386,12 @@ module mtc_migrate_far
   // Bandwidth cap
   logic [BurstBeatW-1:0] aw_beats;
 
-  assign aw_beats            = (aw_issued_q == '0) ? write_plan_q.first_beats :
-                                                     write_plan_q.second_beats;
-  assign read_issue_o        = ar_load;
-  assign read_issue_job_o    = ar_job;
-  assign read_issue_bytes_o  = ChargeW'({ar_beats, 5'd0});
-  assign write_issue_o       = aw_load;
-  assign write_issue_job_o   = writer_q;
+  assign aw_beats = (aw_issued_q == '0) ? write_plan_q.first_beats : write_plan_q.second_beats;
+  assign read_issue_o = ar_load;
+  assign read_issue_job_o = ar_job;
+  assign read_issue_bytes_o = ChargeW'({ar_beats, 5'd0});
+  assign write_issue_o = aw_load;
+  assign write_issue_job_o = writer_q;
   assign write_issue_bytes_o = ChargeW'({aw_beats, 5'd0});
 
   // Far port

@@ -201,7 +201,7 @@ module mtc_migrate_free
         FrIdle: begin
           if (queue_pop) begin
             {class_q, location_q} <= queue_out;
-            state_q <= (queue_out[FreeEntryW-1-:ClassW] == '0) ? FrQuery : FrFree;
+            state_q               <= (queue_out[FreeEntryW-1-:ClassW] == '0) ? FrQuery : FrFree;
           end
         end
         FrQuery: begin
@@ -226,8 +226,7 @@ module mtc_migrate_free
     alloc_free_o.location   = location_q;
   end
 
-  `MTC_ASSERT(QueueNeverOverflows, queue_push |-> queue_count < CountW'(QueueDepth), clk_i,
-              rst_ni)
+  `MTC_ASSERT(QueueNeverOverflows, queue_push |-> queue_count < CountW'(QueueDepth), clk_i, rst_ni)
   `MTC_ASSERT_STABLE(AllocFreeStable, alloc_free_o.valid, alloc_free_ready_i, alloc_free_o, clk_i,
                      rst_ni)
   `MTC_ASSERT(AnswerForOwnQuery, (state_q == FrWait) |-> answer_valid_q != '0, clk_i, rst_ni)
@@ -242,11 +241,11 @@ module mtc_migrate_free
   logic                   watch_take;
   logic                   watch_leave;
   logic                   watch_q;
-  logic [FreeEntryW-1:0]  watch_entry_q;
+  logic [ FreeEntryW-1:0] watch_entry_q;
   logic [WatchCountW-1:0] watch_held_q;
   logic [WatchCountW-1:0] watch_copies;
 
-  assign watch_take  = queue_push && !requeue && watch_q && queue_in == watch_entry_q;
+  assign watch_take = queue_push && !requeue && watch_q && queue_in == watch_entry_q;
   assign watch_leave = alloc_free_o.valid && alloc_free_ready_i && watch_q
                      && {class_q, location_q} == watch_entry_q;
 

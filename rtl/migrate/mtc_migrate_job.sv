@@ -643,23 +643,23 @@ module mtc_migrate_job
   // Ownership: a frame or far slot the job takes from the allocator, or takes
   // from its page by a commit, is freed, retired or committed to the page
   // before the job ends, and every job sends exactly one unlock
-  logic               own_frame_q;
-  logic               own_slot_q;
-  logic               own_old_frame_q;
-  logic               own_old_slot_q;
-  logic [1:0]         unlocks_q;
-  logic               commit_ok;
-  logic               free_taken;
-  logic               retire_taken;
-  logic               frees_frame;
-  logic               frees_slot;
-  logic               frees_old_frame;
-  logic               frees_old_slot;
-  logic               job_ends;
+  logic       own_frame_q;
+  logic       own_slot_q;
+  logic       own_old_frame_q;
+  logic       own_old_slot_q;
+  logic [1:0] unlocks_q;
+  logic       commit_ok;
+  logic       free_taken;
+  logic       retire_taken;
+  logic       frees_frame;
+  logic       frees_slot;
+  logic       frees_old_frame;
+  logic       frees_old_slot;
+  logic       job_ends;
 
   assign commit_ok    = state_q == StMetaWait && meta_answer && op_q == MetaCommit
                       && meta_rsp_i.status == MetaStatOk;
-  assign free_taken   = free_o.valid && free_gnt_i;
+  assign free_taken = free_o.valid && free_gnt_i;
   assign retire_taken = err_o.valid && err_gnt_i && err_o.code == ErrRetired;
   assign frees_frame  = free_taken && own_frame_q && free_o.size_class == '0
                       && free_o.location == SectorW'(frame_q);
@@ -669,7 +669,7 @@ module mtc_migrate_job
                          && free_o.location == SectorW'(old_q.frame);
   assign frees_old_slot  = free_taken && own_old_slot_q && free_o.size_class == old_q.size_class
                          && free_o.location == old_q.sector;
-  assign job_ends     = state_q == StUnlockWait && meta_answer;
+  assign job_ends = state_q == StUnlockWait && meta_answer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -707,16 +707,20 @@ module mtc_migrate_job
     end
   end
 
-  `MTC_ASSERT(FreeOwned, free_taken |-> frees_frame || frees_slot || frees_old_frame
-              || frees_old_slot, clk_i, rst_ni)
-  `MTC_ASSERT(NothingHeldAtEnd, job_ends |-> !own_frame_q && !own_slot_q && !own_old_frame_q
-              && !own_old_slot_q, clk_i, rst_ni)
+  `MTC_ASSERT(FreeOwned,
+              free_taken |-> frees_frame || frees_slot || frees_old_frame || frees_old_slot, clk_i,
+              rst_ni)
+  `MTC_ASSERT(NothingHeldAtEnd,
+              job_ends |-> !own_frame_q && !own_slot_q && !own_old_frame_q && !own_old_slot_q,
+              clk_i, rst_ni)
   `MTC_ASSERT(UnlockOnce, job_ends |-> unlocks_q == 2'd1, clk_i, rst_ni)
 
   // The watchdog fires once the timer passes the limit, and an expired job
   // waiting for its page drain gives up at once
-  `MTC_ASSERT(WatchdogFires, timer_run_q && !expired_q && !start && timer_q >= cfg_i.job_timeout
-              && !(state_q == StDrainPage && state_d != StDrainPage) |=> expired_q, clk_i, rst_ni)
+  `MTC_ASSERT(
+      WatchdogFires,
+      timer_run_q && !expired_q && !start && timer_q >= cfg_i.job_timeout && !(state_q == StDrainPage && state_d != StDrainPage) |=> expired_q,
+      clk_i, rst_ni)
   `MTC_ASSERT(ExpiredDrainEnds, state_q == StDrainPage && expired_q |=> state_q == StUnlock, clk_i,
               rst_ni)
 `endif

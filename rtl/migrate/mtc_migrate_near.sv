@@ -35,10 +35,10 @@ module mtc_migrate_near
     output logic [Jobs-1:0] busy_o,
 
     // bursts for the bandwidth cap
-    output logic                read_issue_o,
+    output logic               read_issue_o,
     output logic [   JobW-1:0] read_issue_job_o,
     output logic [ChargeW-1:0] read_issue_bytes_o,
-    output logic                write_issue_o,
+    output logic               write_issue_o,
     output logic [   JobW-1:0] write_issue_job_o,
     output logic [ChargeW-1:0] write_issue_bytes_o,
 
@@ -77,15 +77,15 @@ module mtc_migrate_near
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_valid_q      <= 1'b0;
-      aw_q            <= '0;
+      aw_valid_q <= 1'b0;
+      aw_q       <= '0;
     end else if (write_accept) begin
-      aw_valid_q      <= 1'b1;
-      aw_q.id         <= NearIdW'(tag(NearKindWrite, write_background_i, write_job_i));
-      aw_q.addr       <= frame_line_addr(frame_base_i, write_frame_i, write_line_i);
-      aw_q.len        <= '0;
-      aw_q.size       <= SizeLine;
-      aw_q.burst      <= BurstIncr;
+      aw_valid_q <= 1'b1;
+      aw_q.id    <= NearIdW'(tag(NearKindWrite, write_background_i, write_job_i));
+      aw_q.addr  <= frame_line_addr(frame_base_i, write_frame_i, write_line_i);
+      aw_q.len   <= '0;
+      aw_q.size  <= SizeLine;
+      aw_q.burst <= BurstIncr;
     end else if (near_rsp_i.aw_ready) begin
       aw_valid_q <= 1'b0;
     end
@@ -256,7 +256,7 @@ module mtc_migrate_near
     end
   end
 
-  assign error_o = error_q;
+  assign error_o             = error_q;
 
   assign read_issue_o        = ar_load;
   assign read_issue_job_o    = read_job_q;

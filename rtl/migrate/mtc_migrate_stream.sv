@@ -157,9 +157,9 @@ module mtc_migrate_stream
   // A job marked before it was started gives its buffer back unstarted. Its
   // start may already be on offer, so we take it back with a withdraw pulse
   // in a cycle with no offer, and the decoder never sees a start vanish.
-  assign start_drop       = !start_queue_empty && marked_q[start_head];
-  assign start_pop        = !start_queue_empty && (start_drop || start_ready_i);
-  assign withdraw_o       = start_drop;
+  assign start_drop = !start_queue_empty && marked_q[start_head];
+  assign start_pop  = !start_queue_empty && (start_drop || start_ready_i);
+  assign withdraw_o = start_drop;
 
   always_comb begin
     start_o           = '0;
@@ -347,7 +347,7 @@ module mtc_migrate_stream
       for (int j = 0; j < Jobs; j++) begin
         if (ctl_i[j].timeout && has_buffer_q[j]) marked_q[j] <= 1'b1;
         if (done_o[j]) begin
-          marked_q[j]    <= 1'b0;
+          marked_q[j]       <= 1'b0;
           done_pending_q[j] <= 1'b0;
         end
         if (grant && grant_job == JobW'(j)) preempted_q[j] <= 1'b0;
@@ -414,8 +414,8 @@ module mtc_migrate_stream
   `MTC_ASSERT(BufferOwnerConsistent,
               (owner_valid_q[0] && owner_valid_q[1]) |-> owner_job_q[0] != owner_job_q[1], clk_i,
               rst_ni)
-  `MTC_ASSERT_STABLE_OR_WITHDRAWN(StartStable, start_o.valid, start_ready_i, start_o,
-                                 withdraw_o, clk_i, rst_ni)
+  `MTC_ASSERT_STABLE_OR_WITHDRAWN(StartStable, start_o.valid, start_ready_i, start_o, withdraw_o,
+                                  clk_i, rst_ni)
   `MTC_ASSERT(WithdrawWithoutOffer, withdraw_o |-> !start_o.valid, clk_i, rst_ni)
   `MTC_ASSERT(WriteLineStable, write_valid_o && !write_ready_i |=> write_valid_o, clk_i, rst_ni)
 endmodule

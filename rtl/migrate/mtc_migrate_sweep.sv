@@ -233,7 +233,7 @@ module mtc_migrate_sweep
     meta_req_o.job_kind     = kind_q;
   end
 
-  assign reserve_o      = (state_q == SwReserve) && running && reserve_ok_i;
+  assign reserve_o = (state_q == SwReserve) && running && reserve_ok_i;
   assign reserve_drop_o = (state_q == SwLockWait) && meta_rsp_i.valid &&
                           (meta_rsp_i.status != MetaStatOk);
 

@@ -330,25 +330,25 @@ package mtc_pkg;
   // Configuration from the register file
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                    enable;
-    logic                    migrate_enable;
-    logic [PageCountW-1:0]   page_count;
-    logic [NearAddrW-1:0]    table_base;
-    logic [NearAddrW-1:0]    frame_base;
-    logic [FrameCountW-1:0]  frame_count;
-    logic [NearAddrW-1:0]    ring_base;
-    logic [NearAddrW-1:0]    bitmap_base;
+    logic                                    enable;
+    logic                                    migrate_enable;
+    logic [PageCountW-1:0]                   page_count;
+    logic [NearAddrW-1:0]                    table_base;
+    logic [NearAddrW-1:0]                    frame_base;
+    logic [FrameCountW-1:0]                  frame_count;
+    logic [NearAddrW-1:0]                    ring_base;
+    logic [NearAddrW-1:0]                    bitmap_base;
     logic [NumClasses-1:1][SectorW-1:0]      class_sector_base;
     logic [NumClasses-1:1][SectorCountW-1:0] class_slot_count;
-    logic [FrameCountW-1:0]  low_watermark;
-    logic [FrameCountW-1:0]  high_watermark;
-    logic [31:0]             bw_bytes;
-    logic [31:0]             bw_burst;
-    logic [31:0]             write_wait_timeout;
-    logic [31:0]             job_timeout;
-    logic [15:0]             retry_backstop;
-    logic [PageW-1:0]        sweep_start;
-    logic [15:0]             sweep_interval;
+    logic [FrameCountW-1:0]                  low_watermark;
+    logic [FrameCountW-1:0]                  high_watermark;
+    logic [31:0]                             bw_bytes;
+    logic [31:0]                             bw_burst;
+    logic [31:0]                             write_wait_timeout;
+    logic [31:0]                             job_timeout;
+    logic [15:0]                             retry_backstop;
+    logic [PageW-1:0]                        sweep_start;
+    logic [15:0]                             sweep_interval;
   } mtc_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -385,34 +385,34 @@ package mtc_pkg;
   } meta_status_e;
 
   typedef enum logic [2:0] {
-    RetryMiss       = 3'd0,
-    RetryMshrFull   = 3'd1,
-    RetrySetBusy    = 3'd2,
-    RetryLocked     = 3'd3,
-    RetryNoLock     = 3'd4,
-    RetrySetPinned  = 3'd5,
-    RetryNoFrame    = 3'd6,
-    RetryBusy       = 3'd7
+    RetryMiss      = 3'd0,
+    RetryMshrFull  = 3'd1,
+    RetrySetBusy   = 3'd2,
+    RetryLocked    = 3'd3,
+    RetryNoLock    = 3'd4,
+    RetrySetPinned = 3'd5,
+    RetryNoFrame   = 3'd6,
+    RetryBusy      = 3'd7
   } retry_reason_e;
 
   // Commit outcomes of a job, checked against the lock's abort flag where
   // commit_if_clean is set
   typedef struct packed {
-    logic      [JobW-1:0]   job;
-    logic                   commit_if_clean;
-    meta_fields_t           fields;
+    logic [JobW-1:0] job;
+    logic            commit_if_clean;
+    meta_fields_t    fields;
   } meta_commit_t;
 
   typedef struct packed {
-    logic                   valid;
-    meta_op_e               op;
-    logic [PageW-1:0]       page;
-    logic [MetaTagW-1:0]    tag;
-    logic [LineW-1:0]       first_line;
-    logic [LineW-1:0]       last_line;
-    page_state_e            expect_state;
-    job_kind_e              job_kind;
-    meta_commit_t           commit;
+    logic                valid;
+    meta_op_e            op;
+    logic [PageW-1:0]    page;
+    logic [MetaTagW-1:0] tag;
+    logic [LineW-1:0]    first_line;
+    logic [LineW-1:0]    last_line;
+    page_state_e         expect_state;
+    job_kind_e           job_kind;
+    meta_commit_t        commit;
   } meta_req_t;
 
   typedef struct packed {
@@ -465,9 +465,9 @@ package mtc_pkg;
   } fwd_line_t;
 
   typedef enum logic [1:0] {
-    DrainWritesToPage  = 2'd0,
-    DrainXlatToFrame   = 2'd1,
-    DrainXlatToPage    = 2'd2
+    DrainWritesToPage = 2'd0,
+    DrainXlatToFrame  = 2'd1,
+    DrainXlatToPage   = 2'd2
   } drain_kind_e;
 
   // The answer to a drain query comes exactly two cycles after it
@@ -482,23 +482,23 @@ package mtc_pkg;
   // Allocator
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                 valid;
-    logic [ClassW-1:0]    size_class;
+    logic              valid;
+    logic [ClassW-1:0] size_class;
   } alloc_req_t;
 
   typedef struct packed {
-    logic                 valid;
-    logic                 ok;
-    logic [ClassW-1:0]    size_class;
-    logic [SectorW-1:0]   index;
-    logic [SectorW-1:0]   sector;
+    logic               valid;
+    logic               ok;
+    logic [ClassW-1:0]  size_class;
+    logic [SectorW-1:0] index;
+    logic [SectorW-1:0] sector;
   } alloc_rsp_t;
 
   // The location is the frame for class 0 and the first sector otherwise
   typedef struct packed {
-    logic                 valid;
-    logic [ClassW-1:0]    size_class;
-    logic [SectorW-1:0]   location;
+    logic               valid;
+    logic [ClassW-1:0]  size_class;
+    logic [SectorW-1:0] location;
   } alloc_free_t;
 
   // Save and restore of the ring pointers, issued by the control unit one at
@@ -529,11 +529,11 @@ package mtc_pkg;
   } stream_setup_t;
 
   typedef struct packed {
-    logic                  valid;
-    logic [StreamBufW-1:0] buffer;
+    logic                   valid;
+    logic [StreamBufW-1:0]  buffer;
     logic [StreamBeatW-1:0] beat;
-    logic [FarDataW-1:0]   data;
-    logic                  error;
+    logic [FarDataW-1:0]    data;
+    logic                   error;
   } stream_beat_t;
 
   typedef struct packed {
@@ -585,19 +585,15 @@ package mtc_pkg;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  function automatic logic [NearAddrW-1:0] frame_line_addr(
-    input logic [NearAddrW-1:0] frame_base,
-    input logic [FrameW-1:0]    frame,
-    input logic [LineW-1:0]     line
-  );
+  function automatic logic [NearAddrW-1:0] frame_line_addr(input logic [NearAddrW-1:0] frame_base,
+                                                           input logic [FrameW-1:0] frame,
+                                                           input logic [LineW-1:0] line);
     return frame_base + {frame, line, 6'd0};
   endfunction
 
-  function automatic logic [NearAddrW-1:0] entry_addr(
-    input logic [NearAddrW-1:0] table_base,
-    input logic [PageW-1:0]     page
-  );
-    return table_base + {{(NearAddrW - PageW - 4){1'b0}}, page, 4'd0};
+  function automatic logic [NearAddrW-1:0] entry_addr(input logic [NearAddrW-1:0] table_base,
+                                                      input logic [PageW-1:0] page);
+    return table_base + {{(NearAddrW - PageW - 4) {1'b0}}, page, 4'd0};
   endfunction
 
 endpackage
