@@ -58,7 +58,7 @@ Failing timing paths
 
 Setup slack at the slow corner before placement, 2,500 ps, from ``make
 synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget. The
-decoder paths were found before its latest changes.
+decoder's paths are under decoder timing in the open weaknesses.
 
 .. list-table::
    :header-rows: 1
@@ -66,20 +66,6 @@ decoder paths were found before its latest changes.
 
    * - Path
      - Reason
-   * - ``mtc_decomp``, ``u_stream.crc_data_q`` to ``u_stream.fold_crc_q``,
-       -1,820 ps, and ``u_stream.state_q`` to itself, -1,812 ps
-     - The full-beat CRC and the state shift were bit-serial loops over 32
-       bytes, about 70 XOR gates deep. Both are now balanced XOR matrices,
-       which have not been timed yet. The eight-byte tail engine still uses
-       the serial loop of ``mtc_crc32``.
-   * - ``mtc_decomp``, ``setup_i`` to ``u_parser`` registers (``seq_o``,
-       ``err_q``, ``ip_q``, ``op_q``, ``state_q``), -1,282 to -637 ps
-     - The parser acts on the setup input in the cycle it arrives, after the
-       1,000 ps input budget. Registering the setup would remove it.
-   * - ``mtc_decomp``, ``u_seq_queue.read_ptr_q`` to the page RAM read
-       addresses and ``u_exec.x2_base_q`` and ``x2_sel_q``, -698 to -438 ps
-     - The sequence at the queue head is read, planned and turned into
-       even and odd bank addresses in one cycle.
    * - ``mtc_comp``, ``u_pagebuf.page_half_o`` to the page buffer read
        addresses and enables and to ``u_match.source_q``, ``issue_src_q``
        and ``cmp_offset_q``, -151 to -55 ps
@@ -233,8 +219,6 @@ Open weaknesses
        machine. Moving valid and dirty to RAM
        as well would need a walk in place of the clear and a read port for
        the scan.
-   * - Formatting
-     - Not every file has been run through Verible's formatter.
    * - Allocator proof
      - No proof covers the rule that a slot is handed out at most once
        between frees. The rule rests on the allocation bitmap in the near
