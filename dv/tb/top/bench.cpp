@@ -215,6 +215,7 @@ void Bench::step() {
   if (!host_frozen) host.sample();
   near.sample();
   far.sample();
+  if (on_cycle && !in_reset_) on_cycle();
 
   top->clk_i = 1;
   top->eval();

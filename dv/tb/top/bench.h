@@ -44,6 +44,8 @@ class Bench {
   bool check_bitmap = false;  // the audit also compares the allocation bitmap with the table
   // The audit leaves alone an entry that still holds damage a test placed in the table
   std::function<bool(uint64_t page, const Entry128& entry)> injected_entry;
+  // Called once a cycle with the outputs and the memory models' ready signals of that cycle
+  std::function<void()> on_cycle;
 
   void step();
   void run(uint64_t cycles);

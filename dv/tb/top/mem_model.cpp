@@ -225,7 +225,7 @@ void MemModel::drive() {
 
   // Ready signals
   *port_.arready = rng_.chance(config.ready_percent);
-  *port_.awready = rng_.chance(config.ready_percent);
+  *port_.awready = rng_.chance(config.ready_percent) && !hold_aw;
   *port_.wready = rng_.chance(config.ready_percent) && !writes_waiting_data_.empty();
 
   // Read data: keep a beat that was not taken, otherwise pick a burst

@@ -52,6 +52,7 @@ class MemModel {
 
   MemConfig config;
   bool trace = false;
+  bool hold_aw = false;  // AWREADY stays low while set
   MemStats stats;
   std::vector<MemFault> faults;
 

@@ -1,0 +1,848 @@
+#include <lz4.h>
+
+#include <algorithm>
+#include <cstdio>
+#include <set>
+#include <stdexcept>
+
+#include "Vmtc_top.h"
+#include "mtc_regs.h"
+#include "races.h"
+
+namespace {
+
+constexpr unsigned kSourceMigrate = 3;
+constexpr unsigned kBackgroundBit = 4;
+constexpr uint64_t kWindow = 1024;
+constexpr uint64_t kStreamBound = 1200;
+constexpr uint64_t kFarLatencyTarget = 420;
+constexpr uint32_t kAdmitBytes = 7680;
+
+// Bursts at the memory ports, each taken in the cycle its VALID is first asserted
+struct PortBurst {
+  uint64_t cycle;
+  bool far, write;
+  uint8_t id;
+  uint64_t addr;
+  unsigned bytes;
+  bool migration() const { return far || (id >> 6) == kSourceMigrate; }
+  bool background() const { return migration() && (id & kBackgroundBit); }
+  bool frame_write() const { return !far && write && (id >> 6) == kSourceMigrate && ((id >> 4) & 3) == 0; }
+  bool frame_read() const { return !far && !write && (id >> 6) == kSourceMigrate && ((id >> 4) & 3) == 1; }
+  unsigned slot() const { return id & 3; }
+};
+
+struct PortMonitor {
+  std::vector<PortBurst> bursts;
+  std::function<void(const PortBurst&)> on_burst;
+  bool pending[4] = {};
+  bool far_aw_waiting = false;
+
+  void attach(Bench& bench) {
+    bench.on_cycle = [this, &bench] { sample(bench); };
+  }
+
+  void channel(Bench& bench, unsigned index, bool valid, bool ready, uint8_t id, uint64_t addr, unsigned len,
+               bool far, bool write) {
+    if (valid && !pending[index]) {
+      bursts.push_back(PortBurst{bench.cycle, far, write, id, addr, (len + 1) * (far ? 32u : 64u)});
+      if (on_burst) on_burst(bursts.back());
+    }
+    pending[index] = valid && !ready;
+  }
+
+  void sample(Bench& bench) {
+    Vmtc_top* t = bench.top;
+    channel(bench, 0, t->near_arvalid_o, t->near_arready_i, t->near_arid_o, t->near_araddr_o, t->near_arlen_o, false,
+            false);
+    channel(bench, 1, t->near_awvalid_o, t->near_awready_i, t->near_awid_o, t->near_awaddr_o, t->near_awlen_o, false,
+            true);
+    channel(bench, 2, t->far_arvalid_o, t->far_arready_i, t->far_arid_o, t->far_araddr_o, t->far_arlen_o, true, false);
+    channel(bench, 3, t->far_awvalid_o, t->far_awready_i, t->far_awid_o, t->far_awaddr_o, t->far_awlen_o, true, true);
+    far_aw_waiting = pending[3];
+  }
+
+  uint64_t background_bytes(uint64_t from, uint64_t to = ~0ULL) const {
+    uint64_t total = 0;
+    for (auto& burst : bursts)
+      if (burst.background() && burst.cycle >= from && burst.cycle < to) total += burst.bytes;
+    return total;
+  }
+};
+
+std::vector<std::shared_ptr<PageBytes>> compressible(unsigned count, int longest = int(kStreamMax)) {
+  std::vector<std::shared_ptr<PageBytes>> pages;
+  for (auto& page : corpus_pages()) {
+    if (page.kind != PageClass::Elf && page.kind != PageClass::Python) continue;
+    auto bytes = std::make_shared<PageBytes>(page.bytes);
+    int length = lz4_length(*bytes);
+    if (length > 0 && length <= longest) pages.push_back(bytes);
+    if (pages.size() == count) break;
+  }
+  TB_CHECK(pages.size() == count, "corpus has only %zu compressible pages", pages.size());
+  return pages;
+}
+
+// Sequences of an LZ4 block, one per token
+unsigned lz4_sequences(const std::vector<uint8_t>& block) {
+  size_t at = 0;
+  unsigned sequences = 0;
+  auto length = [&](unsigned nibble) {
+    size_t total = nibble;
+    if (nibble == 15)
+      while (at < block.size()) {
+        uint8_t more = block[at++];
+        total += more;
+        if (more != 255) break;
+      }
+    return total;
+  };
+  while (at < block.size()) {
+    uint8_t token = block[at++];
+    sequences++;
+    at += length(token >> 4);
+    if (at >= block.size()) break;
+    at += 2;
+    length(token & 15);
+  }
+  return sequences;
+}
+
+std::vector<uint8_t> lz4_block(const PageBytes& page) {
+  std::vector<uint8_t> out(LZ4_compressBound(4096));
+  int length = LZ4_compress_default(reinterpret_cast<const char*>(page.data()), reinterpret_cast<char*>(out.data()),
+                                    4096, int(out.size()));
+  out.resize(length > 0 ? size_t(length) : 0);
+  return out;
+}
+
+uint64_t median(std::vector<uint64_t> values) {
+  std::sort(values.begin(), values.end());
+  return values.empty() ? 0 : values[values.size() / 2];
+}
+
+uint64_t largest(const std::vector<uint64_t>& values) {
+  return values.empty() ? 0 : *std::max_element(values.begin(), values.end());
+}
+
+uint32_t job_timeout(Bench& bench) { return uint32_t(bench.args.num("job_timeout", MTC_JOB_TIMEOUT_RESET)); }
+
+void expect_clean_log(Bench& bench, const char* name) {
+  auto log = bench.pop_log();
+  for (auto& entry : log)
+    tb_note("%s: log code %u source %u page %#llx syndrome %#x", name, entry.code, entry.source,
+            (unsigned long long)entry.page, entry.syndrome);
+  TB_CHECK(log.empty(), "%s: %zu errors logged in a run that injects none", name, log.size());
+}
+
+// Bandwidth cap registers as written, the first entry being the reset values
+struct CapSetting {
+  uint64_t cycle;
+  uint32_t bytes, burst;
+};
+
+struct CapHistory {
+  std::vector<CapSetting> settings;
+
+  void write(Bench& bench, uint32_t bytes, uint32_t burst) {
+    if (bytes != settings.back().bytes) bench.apb_write(MTC_BW_BYTES, bytes);
+    if (burst != settings.back().burst) bench.apb_write(MTC_BW_BURST, burst);
+    settings.push_back(CapSetting{bench.cycle, bytes, burst});
+  }
+
+  const CapSetting& at(uint64_t cycle) const {
+    size_t i = 0;
+    while (i + 1 < settings.size() && settings[i + 1].cycle <= cycle) i++;
+    return settings[i];
+  }
+
+  // The larger of every value in force within a few cycles, because the APB write lands inside its access
+  CapSetting around(uint64_t cycle) const {
+    CapSetting wide = at(cycle);
+    for (uint64_t c = cycle > 4 ? cycle - 4 : 0; c <= cycle + 4; c++) {
+      wide.bytes = std::max(wide.bytes, at(c).bytes);
+      wide.burst = std::max(wide.burst, at(c).burst);
+    }
+    return wide;
+  }
+
+  uint64_t last_change_before(uint64_t cycle) const {
+    uint64_t last = settings.front().cycle;
+    for (auto& setting : settings)
+      if (setting.cycle <= cycle) last = setting.cycle;
+    return last;
+  }
+
+  bool changes_within(uint64_t from, uint64_t to) const {
+    for (size_t i = 1; i < settings.size(); i++)
+      if (settings[i].cycle + 4 >= from && settings[i].cycle <= to) return true;
+    return false;
+  }
+};
+
+// Token bucket of the migration section. The refill phase is not visible, so every phase is tried. A refill
+// never lowers the bucket, so a lowered BW_BURST only binds once the bucket has drained below it.
+struct BucketResult {
+  bool consistent = false;
+  unsigned phase = 0;
+  int64_t worst_deficit = 0;
+  uint64_t worst_cycle = 0;
+  std::vector<int64_t> ceiling;  // largest bucket over the consistent phases, before each burst
+};
+
+BucketResult check_bucket(const std::vector<PortBurst>& background, const CapHistory& history, uint64_t reset_cycle) {
+  BucketResult result;
+  result.worst_deficit = INT64_MAX;
+  result.ceiling.assign(background.size(), 0);
+  std::vector<int64_t> levels(background.size());
+  for (unsigned phase = 0; phase < kWindow; phase++) {
+    int64_t bucket = 0, deficit = 0;
+    uint64_t deficit_cycle = 0;
+    uint64_t tick = reset_cycle + phase;
+    for (size_t i = 0; i < background.size(); i++) {
+      while (tick <= background[i].cycle) {
+        CapSetting setting = history.around(tick);
+        int64_t refilled = std::min<int64_t>(bucket + setting.bytes, setting.burst);
+        bucket = std::max(bucket, refilled);
+        tick += kWindow;
+      }
+      levels[i] = bucket;
+      bucket -= background[i].bytes;
+      if (-bucket > deficit) {
+        deficit = -bucket;
+        deficit_cycle = background[i].cycle;
+      }
+    }
+    if (deficit < result.worst_deficit) {
+      result.worst_deficit = deficit;
+      result.worst_cycle = deficit_cycle;
+      result.phase = phase;
+    }
+    if (deficit == 0) {
+      result.consistent = true;
+      for (size_t i = 0; i < background.size(); i++) result.ceiling[i] = std::max(result.ceiling[i], levels[i]);
+    }
+  }
+  return result;
+}
+
+}  // namespace
+
+// R3-5: BW_BURST below one admission, then BW_BYTES 0, while the sweep promotes referenced pages
+TOP_TEST(bw_lock_wait) {
+  Layout& l = bench.model.layout;
+  l.page_count = 256;
+  l.frame_count = 128;
+  bench.clear_table();
+  preload_near_range(bench, 0, 8);
+  auto contents = compressible(32);
+  std::vector<uint64_t> first_group, second_group;
+  for (unsigned i = 0; i < 16; i++) {
+    bench.preload_far(100 + i, contents[i], i % 3 == 2);
+    mark_referenced(bench, 100 + i);
+    first_group.push_back(100 + i);
+    bench.preload_far(140 + i, contents[16 + i], i % 3 == 2);
+    mark_referenced(bench, 140 + i);
+    second_group.push_back(140 + i);
+  }
+  bench.start();
+  bench.host.config.rready_percent = 100;
+  PortMonitor ports;
+  ports.attach(bench);
+
+  // A read may wait for the job that holds its page (JOB_TIMEOUT) and then runs its own stream. We allow
+  // 400 cycles more for the lookups and the memory latency.
+  const uint64_t bound = job_timeout(bench) + kStreamBound + 400;
+  unsigned reads = 0, releases = 0;
+  uint64_t slowest_read = 0, slowest_release = 0;
+  auto visit = [&](const std::vector<uint64_t>& group, const char* phase) {
+    for (size_t i = 0; i < group.size(); i++) {
+      uint64_t page = group[i];
+      if (i % 2 == 0) {
+        uint64_t start = bench.cycle;
+        uint32_t status = bench.command(MTC_OP_RELEASE, page, bound);
+        TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "%s: RELEASE of page %llu ended with CMD_STATUS %#x", phase,
+                 (unsigned long long)page, status);
+        bench.model.release(page, bench.cycle);
+        slowest_release = std::max(slowest_release, bench.cycle - start);
+        releases++;
+        continue;
+      }
+      auto read = line_read(uint8_t(page), page, 0, 64);
+      bench.host.push(read);
+      bench.host.last_progress = bench.cycle;
+      uint64_t pushed = bench.cycle;
+      bench.run_until([&] { return read->done; }, bound, "a host read of a page the sweep may hold");
+      uint64_t from = read->accept_cycle ? read->accept_cycle : pushed;
+      TB_CHECK(read->done_cycle - from <= bound, "%s: read of page %llu took %llu cycles from AR, bound %llu", phase,
+               (unsigned long long)page, (unsigned long long)(read->done_cycle - from), (unsigned long long)bound);
+      slowest_read = std::max(slowest_read, read->done_cycle - from);
+      reads++;
+    }
+  };
+
+  // Reset values first, until the sweep has promoted two pages
+  set_policy(bench, 0, 0, 100, MTC_BW_BYTES_RESET, MTC_BW_BURST_RESET);
+  bench.enable(true, true);
+  uint64_t start = bench.cycle;
+  while (read_counter(bench, MTC_CNT_PROMOTION) < 2) {
+    TB_CHECK(bench.cycle - start < 40000, "no background promotion at the reset values of the cap");
+    bench.run(100);
+  }
+
+  // Phase 1: no admission is possible, and the sweep may hold pages of the first group
+  bench.apb_write(MTC_BW_BURST, 4096);
+  bench.run(3000);
+  uint32_t promoted_before = read_counter(bench, MTC_CNT_PROMOTION);
+  visit(first_group, "BW_BURST 4,096");
+  tb_note("bw_lock_wait: BW_BURST 4,096: %u reads and %u releases, slowest read %llu and release %llu cycles "
+          "(bound %llu), PROMOTION %u before the visits",
+          reads, releases, (unsigned long long)slowest_read, (unsigned long long)slowest_release,
+          (unsigned long long)bound, promoted_before);
+
+  // Phase 2: admission resumes, then the rate drops to zero
+  bench.apb_write(MTC_BW_BURST, MTC_BW_BURST_RESET);
+  uint32_t promoted = read_counter(bench, MTC_CNT_PROMOTION);
+  start = bench.cycle;
+  while (read_counter(bench, MTC_CNT_PROMOTION) == promoted) {
+    TB_CHECK(bench.cycle - start < 20000, "no background promotion after BW_BURST went back to %u",
+             MTC_BW_BURST_RESET);
+    bench.run(100);
+  }
+  bench.apb_write(MTC_BW_BYTES, 0);
+  uint64_t zero_rate_cycle = bench.cycle;
+  bench.run(6000);
+  reads = releases = 0;
+  slowest_read = slowest_release = 0;
+  visit(second_group, "BW_BYTES 0");
+  bench.run(4000);
+  uint64_t after_zero = ports.background_bytes(zero_rate_cycle);
+  tb_note("bw_lock_wait: BW_BYTES 0: %u reads and %u releases, slowest read %llu and release %llu cycles, %llu "
+          "background bytes after the write (BW_BURST %u)",
+          reads, releases, (unsigned long long)slowest_read, (unsigned long long)slowest_release,
+          (unsigned long long)after_zero, MTC_BW_BURST_RESET);
+  TB_CHECK(after_zero <= MTC_BW_BURST_RESET, "%llu background bytes after BW_BYTES was set to 0, BW_BURST is %u",
+           (unsigned long long)after_zero, MTC_BW_BURST_RESET);
+
+  quiesce(bench);
+  auto counters = bench.read_counters();
+  tb_note("bw_lock_wait: PROMOTION %u PREEMPT %u JOB_TIMEOUT %u", counters[MTC_CNT_PROMOTION],
+          counters[MTC_CNT_PREEMPT], counters[MTC_CNT_JOB_TIMEOUT]);
+  TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0, "JOB_TIMEOUT %u", counters[MTC_CNT_JOB_TIMEOUT]);
+  expect_clean_log(bench, "bw_lock_wait");
+  bench.on_cycle = nullptr;
+  print_stats(bench, "bw_lock_wait");
+  bench.audit();
+}
+
+// R3-6: BW_BYTES and BW_BURST rewritten while demotions and background promotions run
+TOP_TEST(bw_cap_change) {
+  Layout& l = bench.model.layout;
+  l.page_count = 512;
+  l.frame_count = 96;
+  bench.clear_table();
+  auto contents = compressible(72);
+  for (unsigned i = 0; i < 36; i++) bench.preload_near(i, contents[i]);
+  for (unsigned i = 0; i < 36; i++) {
+    bench.preload_far(100 + i, contents[36 + i], i % 3 == 2);
+    mark_referenced(bench, 100 + i);
+  }
+  bench.start();
+  uint64_t reset_cycle = bench.cycle - bench.out_of_reset;
+  CapHistory history;
+  history.settings.push_back(CapSetting{reset_cycle, MTC_BW_BYTES_RESET, MTC_BW_BURST_RESET});
+  PortMonitor ports;
+  ports.attach(bench);
+
+  // The bucket fills to BW_BURST while the sweep is off
+  set_policy(bench, uint32_t(l.frame_count + 1), 0, 0, MTC_BW_BYTES_RESET, MTC_BW_BURST_RESET);
+  history.settings.push_back(CapSetting{bench.cycle, MTC_BW_BYTES_RESET, MTC_BW_BURST_RESET});
+  bench.run(5 * kWindow);
+
+  // BW_BURST lowered over a full bucket, then a faster rate, then random rewrites
+  history.write(bench, 4096, 8192);
+  bench.enable(true, true);
+  bench.run(12 * kWindow);
+  history.write(bench, 8192, 8192);
+  bench.run(10 * kWindow);
+  static const uint32_t rates[] = {1024, 4096, 8192, 16384};
+  static const uint32_t depths[] = {8192, 12288, 16384, 24576};
+  unsigned rewrites = unsigned(bench.args.num("rewrites", 8));
+  for (unsigned i = 0; i < rewrites; i++) {
+    CapSetting now = history.settings.back();
+    unsigned pick = bench.rng.below(3);
+    uint32_t bytes = pick != 1 ? rates[bench.rng.below(4)] : now.bytes;
+    uint32_t burst = pick != 0 ? depths[bench.rng.below(4)] : now.burst;
+    history.write(bench, bytes, burst);
+    bench.run(bench.rng.range(300, 4000));
+  }
+  history.write(bench, 4096, 12288);
+  bench.run(12 * kWindow);
+  uint64_t stop = bench.cycle;
+  quiesce(bench);
+
+  std::vector<PortBurst> background;
+  for (auto& burst : ports.bursts)
+    if (burst.background() && burst.cycle < stop) background.push_back(burst);
+  BucketResult bucket = check_bucket(background, history, reset_cycle);
+
+  // 1,024-cycle windows with both registers unchanged and the bucket surely within BW_BURST
+  unsigned windows = 0;
+  uint64_t worst = 0, worst_cycle = 0, worst_allowed = 0;
+  size_t last = 0;
+  uint64_t sum = 0;
+  for (size_t first = 0; first < background.size(); first++) {
+    uint64_t begin = background[first].cycle;
+    while (last < background.size() && background[last].cycle < begin + kWindow) sum += background[last++].bytes;
+    const CapSetting& setting = history.at(begin);
+    bool settled = begin + kWindow <= stop && !history.changes_within(begin, begin + kWindow) &&
+                   bucket.consistent && bucket.ceiling[first] <= int64_t(setting.burst);
+    if (settled) {
+      windows++;
+      uint64_t allowed = uint64_t(setting.bytes) + setting.burst;
+      if (!worst_allowed || sum * worst_allowed > worst * allowed) {
+        worst = sum;
+        worst_cycle = begin;
+        worst_allowed = allowed;
+      }
+      TB_CHECK(sum <= allowed, "%llu background bytes in the 1,024 cycles from %llu, BW_BYTES %u plus BW_BURST %u "
+               "allow %llu (registers last written at %llu)",
+               (unsigned long long)sum, (unsigned long long)begin, setting.bytes, setting.burst,
+               (unsigned long long)allowed, (unsigned long long)history.last_change_before(begin));
+    }
+    sum -= background[first].bytes;
+  }
+
+  uint64_t total = 0;
+  for (auto& burst : background) total += burst.bytes;
+  std::string writes;
+  for (size_t i = 2; i < history.settings.size(); i++)
+    writes += " " + std::to_string(history.settings[i].bytes) + "/" + std::to_string(history.settings[i].burst) +
+              "@" + std::to_string(history.settings[i].cycle);
+  auto counters = bench.read_counters();
+  tb_note("bw_cap_change: register writes (BW_BYTES/BW_BURST@cycle):%s", writes.c_str());
+  tb_note("bw_cap_change: %zu background bursts, %llu bytes over %llu cycles, bucket %s (phase %u, largest deficit "
+          "%lld at %llu), %u settled windows checked, fullest %llu of %llu bytes at %llu",
+          background.size(), (unsigned long long)total, (unsigned long long)(stop - reset_cycle),
+          bucket.consistent ? "holds" : "overdrawn", bucket.phase, (long long)bucket.worst_deficit,
+          (unsigned long long)bucket.worst_cycle, windows, (unsigned long long)worst,
+          (unsigned long long)worst_allowed, (unsigned long long)worst_cycle);
+  tb_note("bw_cap_change: DEMOTION %u PROMOTION %u ZERO_PAGE %u INCOMPRESSIBLE %u JOB_TIMEOUT %u",
+          counters[MTC_CNT_DEMOTION], counters[MTC_CNT_PROMOTION], counters[MTC_CNT_ZERO_PAGE],
+          counters[MTC_CNT_INCOMPRESSIBLE], counters[MTC_CNT_JOB_TIMEOUT]);
+  TB_CHECK(bucket.consistent, "background bursts overdraw the bucket by %lld bytes at cycle %llu for every refill "
+           "phase (best phase %u)",
+           (long long)bucket.worst_deficit, (unsigned long long)bucket.worst_cycle, bucket.phase);
+  TB_CHECK(windows > 0, "no 1,024-cycle window was settled, so the window form was never checked");
+  TB_CHECK(total >= 8 * kAdmitBytes, "only %llu background bytes, so the load was not background-heavy",
+           (unsigned long long)total);
+  TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0, "JOB_TIMEOUT %u", counters[MTC_CNT_JOB_TIMEOUT]);
+  expect_clean_log(bench, "bw_cap_change");
+  bench.on_cycle = nullptr;
+  print_stats(bench, "bw_cap_change");
+  bench.audit();
+}
+
+// R3-3: full-line host writes saturate the near AW channel while background promotions decode, and demand
+// reads of other FAR pages arrive in the middle of those decodes
+TOP_TEST(bg_promote_under_writes) {
+  Layout& l = bench.model.layout;
+  l.page_count = 512;
+  l.frame_count = 192;
+  bench.clear_table();
+  preload_near_range(bench, 0, 32);
+  auto contents = compressible(54);
+  std::map<uint64_t, uint64_t> page_of_sector;
+  std::set<uint64_t> background_pages, demand_pages;
+  for (unsigned i = 0; i < 48; i++) {
+    auto loaded = bench.preload_far(100 + i, contents[i], i % 3 == 2);
+    mark_referenced(bench, loaded.page);
+    page_of_sector[loaded.sector] = loaded.page;
+    background_pages.insert(loaded.page);
+  }
+  std::vector<uint64_t> demands;
+  for (unsigned i = 0; i < 6; i++) {
+    auto loaded = bench.preload_far(200 + i, contents[48 + i]);
+    page_of_sector[loaded.sector] = loaded.page;
+    demand_pages.insert(loaded.page);
+    demands.push_back(loaded.page);
+  }
+  bench.start();
+  bench.host.config.valid_percent = 100;
+  bench.host.config.bready_percent = 100;
+  bench.host.config.rready_percent = 100;
+
+  // Background streams from their first far AR to the AW of their last frame line
+  struct Stream {
+    uint64_t page, start, end = 0;
+  };
+  std::vector<Stream> streams;
+  int running[4] = {-1, -1, -1, -1};
+  unsigned wrong_bit = 0;
+  PortMonitor ports;
+  ports.on_burst = [&](const PortBurst& burst) {
+    if (burst.far && !burst.write) {
+      auto found = page_of_sector.find(burst.addr / kSectorBytes);
+      if (found == page_of_sector.end()) return;
+      bool background = background_pages.count(found->second) != 0;
+      if (bool(burst.id & kBackgroundBit) != background) wrong_bit++;
+      if (background && burst.addr % kSectorBytes == 0) {
+        running[burst.slot()] = int(streams.size());
+        streams.push_back(Stream{found->second, burst.cycle});
+      }
+    } else if (burst.frame_write() && burst.background() && (burst.addr % 4096) + burst.bytes == 4096) {
+      int index = running[burst.slot()];
+      if (index >= 0 && !streams[size_t(index)].end) streams[size_t(index)].end = burst.cycle;
+      running[burst.slot()] = -1;
+    }
+  };
+  ports.attach(bench);
+  auto decoding = [&] {
+    for (int index : running)
+      if (index >= 0) return true;
+    return false;
+  };
+
+  set_policy(bench, 0, 0, 100, 0x100000, 0x100000);
+  bench.enable(true, true);
+
+  unsigned round = 0, overlapped = 0;
+  std::vector<uint64_t> latencies;
+  std::vector<HostTxnPtr> demand_reads;
+  for (uint64_t page : demands) {
+    for (unsigned i = 0; i < 48; i++, round++)
+      bench.host.push(line_write(bench.rng, uint8_t(round % 16), round % 32, 0, 64));
+    bench.run_until(decoding, 20000, "a background promotion to start its stream");
+    bench.run(bench.rng.range(60, 250));
+    overlapped += decoding();
+    auto read = line_read(uint8_t(64 + page % 64), page, 0, 64);
+    demand_reads.push_back(read);
+    bench.host.push(read);
+    bench.run_until([&] { return read->done; }, 40000, "the demand read of a FAR page");
+    latencies.push_back(read->done_cycle - read->accept_cycle);
+  }
+  bench.drain(400000);
+  // A preempted promotion leaves its page FAR, so it may come back on a later turn or not at all
+  const size_t expected = background_pages.size() + demands.size();
+  uint64_t start = bench.cycle;
+  while (read_counter(bench, MTC_CNT_PROMOTION) + read_counter(bench, MTC_CNT_PREEMPT) < expected &&
+         bench.cycle - start < 60000)
+    bench.run(500);
+  quiesce(bench);
+
+  std::vector<uint64_t> stream_times;
+  unsigned unfinished = 0;
+  for (auto& stream : streams) {
+    if (!stream.end) {
+      unfinished++;
+      continue;
+    }
+    stream_times.push_back(stream.end - stream.start);
+  }
+  auto counters = bench.read_counters();
+  std::string demand_text;
+  for (uint64_t latency : latencies) demand_text += " " + std::to_string(latency);
+  tb_note("bg_promote_under_writes: %u full-page host writes, demand reads AR to last beat:%s (%u of %zu issued "
+          "while a background stream was running)",
+          round, demand_text.c_str(), overlapped, demands.size());
+  tb_note("bg_promote_under_writes: %zu background streams ended, far AR to last frame line median %llu max %llu, "
+          "%u abandoned, PROMOTION %u PREEMPT %u JOB_TIMEOUT %u",
+          stream_times.size(), (unsigned long long)median(stream_times), (unsigned long long)largest(stream_times),
+          unfinished, counters[MTC_CNT_PROMOTION], counters[MTC_CNT_PREEMPT], counters[MTC_CNT_JOB_TIMEOUT]);
+  TB_CHECK(overlapped > 0, "no demand read met a running background stream, so the case was not reached");
+  TB_CHECK(wrong_bit == 0, "%u far reads carry the wrong background bit for their job", wrong_bit);
+  for (size_t i = 0; i < latencies.size(); i++)
+    TB_CHECK(latencies[i] <= kStreamBound, "demand read of page %llu took %llu cycles from AR, bound %llu",
+             (unsigned long long)demand_reads[i]->page(), (unsigned long long)latencies[i],
+             (unsigned long long)kStreamBound);
+  for (auto& stream : streams)
+    TB_CHECK(!stream.end || stream.end - stream.start <= kStreamBound,
+             "background stream of page %llu took %llu cycles from its far AR to its last frame line, bound %llu",
+             (unsigned long long)stream.page, (unsigned long long)(stream.end - stream.start),
+             (unsigned long long)kStreamBound);
+  TB_CHECK(!stream_times.empty(), "no background stream ended");
+  TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0, "JOB_TIMEOUT %u", counters[MTC_CNT_JOB_TIMEOUT]);
+  TB_CHECK(counters[MTC_CNT_PROMOTION] >= demands.size() && counters[MTC_CNT_PROMOTION] <= expected &&
+               counters[MTC_CNT_PROMOTION] + counters[MTC_CNT_PREEMPT] >= expected,
+           "PROMOTION %u PREEMPT %u for %zu pages", counters[MTC_CNT_PROMOTION], counters[MTC_CNT_PREEMPT], expected);
+  expect_clean_log(bench, "bg_promote_under_writes");
+  bench.on_cycle = nullptr;
+  print_stats(bench, "bg_promote_under_writes");
+  bench.audit();
+}
+
+// R3-4: demotions while the far tier holds AWREADY low for a long stretch
+TOP_TEST(demote_far_stall) {
+  Layout& l = bench.model.layout;
+  l.page_count = 128;
+  l.frame_count = 64;
+  bench.clear_table();
+  // Pages well inside 7 sectors, so the block's own compressor does not mark any incompressible
+  auto contents = compressible(16, 2400);
+  for (unsigned i = 0; i < 16; i++) bench.preload_near(i, contents[i]);
+  bench.start();
+
+  // Per job slot: first frame read, first line in, first far AWVALID, last far B
+  struct Job {
+    unsigned slot;
+    uint64_t read = 0, first_line = 0, stream_valid = 0, last_b = 0;
+    bool queued = false;  // its AWVALID waited behind another far AW
+  };
+  std::vector<Job> jobs;
+  int current[4] = {-1, -1, -1, -1};
+  unsigned most_in_flight = 0;
+  PortMonitor ports;
+  ports.on_burst = [&](const PortBurst& burst) {
+    if (burst.frame_read() && burst.background() && burst.addr % 4096 == 0) {
+      current[burst.slot()] = int(jobs.size());
+      jobs.push_back(Job{burst.slot(), burst.cycle});
+      unsigned in_flight = 0;
+      for (auto& job : jobs) in_flight += !job.last_b;
+      most_in_flight = std::max(most_in_flight, in_flight);
+    } else if (burst.far && burst.write && burst.background()) {
+      int index = current[burst.slot()];
+      if (index >= 0 && !jobs[size_t(index)].stream_valid) jobs[size_t(index)].stream_valid = burst.cycle;
+    }
+  };
+  bench.near.on_first_r = [&](uint8_t id, uint64_t addr, uint64_t) {
+    if ((id >> 6) != kSourceMigrate || ((id >> 4) & 3) != 1 || addr % 4096) return;
+    int index = current[id & 3];
+    if (index >= 0 && !jobs[size_t(index)].first_line) jobs[size_t(index)].first_line = tb_cycle();
+  };
+  ports.attach(bench);
+
+  // Far B by slot, from the B channel itself
+  auto sample_b = bench.on_cycle;
+  bench.on_cycle = [&] {
+    sample_b();
+    Vmtc_top* t = bench.top;
+    if (t->far_bvalid_i && t->far_bready_o && (t->far_bid_i & kBackgroundBit)) {
+      int index = current[t->far_bid_i & 3];
+      if (index >= 0) jobs[size_t(index)].last_b = bench.cycle;
+    }
+    for (auto& job : jobs)
+      if (job.first_line && !job.stream_valid && ports.far_aw_waiting) job.queued = true;
+  };
+
+  set_policy(bench, uint32_t(l.frame_count + 1), uint32_t(l.frame_count + 1), 0, 0x100000, 0x100000);
+  bench.enable(true, true);
+  bench.run_until([&] { return !jobs.empty(); }, 20000, "the first demotion frame read");
+  const uint64_t stall = bench.args.num("stall", 3000);
+  bench.far.hold_aw = true;
+  uint64_t stall_start = bench.cycle;
+  bench.run(stall);
+  bench.far.hold_aw = false;
+  uint64_t stall_end = bench.cycle;
+  uint64_t start = bench.cycle;
+  auto outcomes = [&] { return read_counter(bench, MTC_CNT_DEMOTION) + read_counter(bench, MTC_CNT_INCOMPRESSIBLE); };
+  while (outcomes() < 16 && bench.cycle - start < 60000) bench.run(500);
+  quiesce(bench);
+
+  auto counters = bench.read_counters();
+  const uint64_t timeout = job_timeout(bench);
+  std::string text;
+  std::vector<uint64_t> page_times;
+  unsigned measured = 0;
+  for (size_t i = 0; i < jobs.size(); i++) {
+    auto& job = jobs[i];
+    char part[160];
+    std::snprintf(part, sizeof part, " [%zu slot %u read %llu line +%lld AWVALID +%lld%s B +%lld]", i, job.slot,
+                  (unsigned long long)(job.read - stall_start),
+                  job.first_line ? (long long)(job.first_line - job.read) : -1LL,
+                  job.stream_valid ? (long long)(job.stream_valid - job.first_line) : -1LL, job.queued ? " queued" : "",
+                  job.last_b ? (long long)(job.last_b - job.read) : -1LL);
+    if (i < 8) text += part;
+    if (job.first_line && job.stream_valid && !job.queued) {
+      page_times.push_back(job.stream_valid - job.first_line);
+      measured++;
+    }
+  }
+  tb_note("demote_far_stall: far AWREADY low for %llu cycles from the first frame read, jobs (cycles from the "
+          "stall start, then from the read and the first line):%s",
+          (unsigned long long)(stall_end - stall_start), text.c_str());
+  tb_note("demote_far_stall: compressor page time seen at the ports (first frame line to the stream's first far "
+          "AWVALID, %u jobs not queued behind another AW): median %llu max %llu, against 568 plus the commit path; "
+          "at most %u demotions between frame read and last far B",
+          measured, (unsigned long long)median(page_times), (unsigned long long)largest(page_times), most_in_flight);
+  tb_note("demote_far_stall: DEMOTION %u ABORT %u EMPTY_RING %u JOB_TIMEOUT %u FAR_SLVERR %u",
+          counters[MTC_CNT_DEMOTION], counters[MTC_CNT_ABORT], counters[MTC_CNT_EMPTY_RING],
+          counters[MTC_CNT_JOB_TIMEOUT], counters[MTC_CNT_FAR_SLVERR]);
+  unsigned stalled = 0, unwritten = 0;
+  for (auto& job : jobs) {
+    stalled += job.read < stall_end;
+    if (!job.last_b) {
+      unwritten++;
+      continue;
+    }
+    TB_CHECK(job.last_b - job.read <= timeout, "demotion in slot %u took %llu cycles from its frame read to its "
+             "last far B, JOB_TIMEOUT is %llu",
+             job.slot, (unsigned long long)(job.last_b - job.read), (unsigned long long)timeout);
+  }
+  TB_CHECK(stalled >= 2, "only %u demotions started during the stall, so the output halves never filled", stalled);
+  TB_CHECK(unwritten <= counters[MTC_CNT_INCOMPRESSIBLE], "%u demotions never finished their far writes, "
+           "INCOMPRESSIBLE %u", unwritten, counters[MTC_CNT_INCOMPRESSIBLE]);
+  TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0, "JOB_TIMEOUT %u", counters[MTC_CNT_JOB_TIMEOUT]);
+  TB_CHECK(counters[MTC_CNT_DEMOTION] + counters[MTC_CNT_INCOMPRESSIBLE] == 16,
+           "DEMOTION %u INCOMPRESSIBLE %u for 16 compressible pages", counters[MTC_CNT_DEMOTION],
+           counters[MTC_CNT_INCOMPRESSIBLE]);
+  expect_clean_log(bench, "demote_far_stall");
+  bench.on_cycle = nullptr;
+  bench.near.on_first_r = nullptr;
+  bench.audit();
+  for (uint64_t page = 0; page < 16; page++) bench.host.push(line_read(uint8_t(page), page, 0, 64));
+  bench.drain();
+  print_stats(bench, "demote_far_stall");
+}
+
+// R3-1: the far-page latency of perf_far_latency on the ELF pages whose LZ4_compress_default blocks hold the
+// most sequences
+TOP_TEST(perf_far_latency_dense) {
+  CorpusOptions options;
+  options.elf_pages = bench.args.num("elf_pages", 1024);
+  options.python_pages = 0;
+  options.zero_pages = options.random_pages = options.repeat_pages = 0;
+  std::vector<Page> corpus;
+  try {
+    corpus = build_corpus(options);
+  } catch (const std::exception& error) {
+    tb_fail("%s", error.what());
+  }
+  struct Dense {
+    const Page* page;
+    unsigned sequences;
+    size_t length;
+  };
+  std::vector<Dense> ranked;
+  for (auto& page : corpus) {
+    auto block = lz4_block(page.bytes);
+    if (block.empty() || block.size() > kStreamMax) continue;
+    ranked.push_back(Dense{&page, lz4_sequences(block), block.size()});
+  }
+  std::sort(ranked.begin(), ranked.end(), [](const Dense& a, const Dense& b) {
+    return a.sequences != b.sequences ? a.sequences > b.sequences : a.page->source < b.page->source;
+  });
+  const unsigned count = unsigned(bench.args.num("pages", 16));
+  TB_CHECK(ranked.size() >= count, "only %zu compressible ELF pages", ranked.size());
+  unsigned typical = ranked[ranked.size() / 2].sequences;
+  ranked.resize(count);
+  std::string counts;
+  for (auto& dense : ranked) counts += " " + std::to_string(dense.sequences) + "/" + std::to_string(dense.length);
+  tb_note("perf_far_latency_dense: %zu ELF pages, median %u sequences, the %u with the most (sequences/stream "
+          "bytes):%s",
+          corpus.size(), typical, count, counts.c_str());
+
+  // Every page twice: one copy is served once to warm its entry, the other stays cold
+  const unsigned near_pages = count + 8;
+  bench.model.layout.frame_count = near_pages;
+  bench.clear_table();
+  preload_near_range(bench, 0, near_pages);
+  std::vector<uint64_t> warm_pages, cold_pages;
+  for (unsigned i = 0; i < count; i++) {
+    auto bytes = std::make_shared<PageBytes>(ranked[i].page->bytes);
+    bench.preload_far(256 + i, bytes);
+    warm_pages.push_back(256 + i);
+    bench.preload_far(512 + i, bytes);
+    cold_pages.push_back(512 + i);
+  }
+  for (MemModel* memory : {&bench.near, &bench.far}) {
+    memory->config.latency_min = memory->config.latency_max = 60;
+    memory->config.ready_percent = 100;
+  }
+  bench.start();
+  bench.host.config.valid_percent = 100;
+  bench.host.config.rready_percent = 100;
+  bench.host.config.bready_percent = 100;
+
+  struct Marks {
+    uint64_t fill = 0, far_ar = 0, far_first = 0, far_last = 0, line = 0;
+  } marks;
+  bench.near.on_last_r = [&](uint8_t id, uint64_t, unsigned) {
+    if ((id >> 6) == 0) marks.fill = tb_cycle();
+  };
+  bench.near.on_aw = [&](uint8_t id, uint64_t addr, unsigned len) {
+    if ((id >> 6) == kSourceMigrate && addr % 4096 + 64 * (len + 1) == 4096) marks.line = tb_cycle();
+  };
+  bench.far.on_ar = [&](uint8_t, uint64_t, unsigned) {
+    if (!marks.far_ar) marks.far_ar = tb_cycle();
+  };
+  bench.far.on_first_r = [&](uint8_t, uint64_t, uint64_t) {
+    if (!marks.far_first) marks.far_first = tb_cycle();
+  };
+  bench.far.on_last_r = [&](uint8_t, uint64_t, unsigned) { marks.far_last = tb_cycle(); };
+
+  constexpr unsigned kStages = 6;
+  static const char* const stage_names[kStages] = {"AR to fill", "fill to far AR", "far AR to first beat",
+                                                    "first beat to line 63", "last beat to line 63", "line 63 to R"};
+  struct Split {
+    std::vector<uint64_t> totals;
+    std::vector<uint64_t> stage[kStages];
+    uint64_t worst = 0, worst_page = 0;
+    uint64_t worst_stage[kStages] = {};
+  } hit, miss;
+  auto measure = [&](uint64_t page, Split& split) {
+    auto read = line_read(uint8_t(page), page, 63, 1);
+    marks = Marks{};
+    bench.host.push(read);
+    bench.drain();
+    TB_CHECK(read->rresp[0] == kOkay && !read->rpoison[0], "read of page %llu answered %u", (unsigned long long)page,
+             read->rresp[0]);
+    uint64_t total = read->first_cycle - read->accept_cycle;
+    split.totals.push_back(total);
+    uint64_t fill = std::max(marks.fill, read->accept_cycle);
+    uint64_t values[kStages] = {fill - read->accept_cycle,        marks.far_ar - fill,
+                                marks.far_first - marks.far_ar,   marks.line - marks.far_first,
+                                marks.line - marks.far_last,      read->first_cycle - marks.line};
+    bool complete = marks.far_ar && marks.far_first && marks.line;
+    for (unsigned i = 0; complete && i < kStages; i++) split.stage[i].push_back(values[i]);
+    if (total >= split.worst) {
+      split.worst = total;
+      split.worst_page = page;
+      for (unsigned i = 0; i < kStages; i++) split.worst_stage[i] = complete ? values[i] : 0;
+    }
+  };
+  auto print = [&](const char* what, const Split& split) {
+    std::string text;
+    for (unsigned i = 0; i < kStages; i++) {
+      char part[96];
+      std::snprintf(part, sizeof part, "%s%s %llu/%llu/%llu", i ? ", " : "", stage_names[i],
+                    (unsigned long long)median(split.stage[i]), (unsigned long long)largest(split.stage[i]),
+                    (unsigned long long)split.worst_stage[i]);
+      text += part;
+    }
+    tb_note("perf_far_latency_dense: %s: AR to first beat of line 63 max %llu (page %llu) median %llu (target %llu)",
+            what, (unsigned long long)split.worst, (unsigned long long)split.worst_page,
+            (unsigned long long)median(split.totals), (unsigned long long)kFarLatencyTarget);
+    tb_note("perf_far_latency_dense: %s, median/max/in the slowest read: %s", what, text.c_str());
+  };
+
+  // Serve jobs warm the entries, then every frame is released and the pages are promoted
+  for (uint64_t page : warm_pages) {
+    bench.host.push(line_read(1, page, 0, 1));
+    bench.drain();
+  }
+  for (uint64_t page = 0; page < near_pages; page++) {
+    bench.command(MTC_OP_RELEASE, page);
+    bench.model.release(page, bench.cycle);
+  }
+  bench.run_until([&] { return bench.apb_read(MTC_FREE_FRAMES) == near_pages; }, 20000, "released frames to return");
+  for (uint64_t page : warm_pages) measure(page, hit);
+  for (uint64_t page : cold_pages) measure(page, miss);
+  bench.near.on_last_r = nullptr;
+  bench.near.on_aw = nullptr;
+  bench.far.on_ar = nullptr;
+  bench.far.on_first_r = nullptr;
+  bench.far.on_last_r = nullptr;
+
+  print("promotion, metadata hit", hit);
+  print("promotion, metadata miss", miss);
+  auto counters = bench.read_counters();
+  tb_note("perf_far_latency_dense: SERVE %u PROMOTION %u", counters[MTC_CNT_SERVE], counters[MTC_CNT_PROMOTION]);
+  TB_CHECK(counters[MTC_CNT_SERVE] >= count, "the warm-up reads were not served (SERVE %u)", counters[MTC_CNT_SERVE]);
+  TB_CHECK(counters[MTC_CNT_PROMOTION] == 2 * count, "PROMOTION %u, expected %u", counters[MTC_CNT_PROMOTION],
+           2 * count);
+  TB_CHECK(miss.worst <= kFarLatencyTarget, "last line took %llu cycles with a metadata miss (page %llu)",
+           (unsigned long long)miss.worst, (unsigned long long)miss.worst_page);
+  TB_CHECK(hit.worst <= kFarLatencyTarget, "last line took %llu cycles with a metadata hit (page %llu)",
+           (unsigned long long)hit.worst, (unsigned long long)hit.worst_page);
+  bench.audit();
+}
