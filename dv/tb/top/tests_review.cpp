@@ -486,10 +486,9 @@ TOP_TEST(bg_promote_under_writes) {
       if (found == page_of_sector.end()) return;
       bool background = background_pages.count(found->second) != 0;
       if (bool(burst.id & kBackgroundBit) != background) wrong_bit++;
-      if (background && burst.addr % kSectorBytes == 0) {
-        running[burst.slot()] = int(streams.size());
-        streams.push_back(Stream{found->second, burst.cycle});
-      }
+      if (burst.addr % kSectorBytes) return;
+      running[burst.slot()] = background ? int(streams.size()) : -1;
+      if (background) streams.push_back(Stream{found->second, burst.cycle});
     } else if (burst.frame_write() && burst.background() && (burst.addr % 4096) + burst.bytes == 4096) {
       int index = running[burst.slot()];
       if (index >= 0 && !streams[size_t(index)].end) streams[size_t(index)].end = burst.cycle;
