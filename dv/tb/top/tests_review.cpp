@@ -260,7 +260,18 @@ TOP_TEST(bw_lock_wait) {
       uint64_t page = group[i];
       if (i % 2 == 0) {
         uint64_t start = bench.cycle;
-        uint32_t status = bench.command(MTC_OP_RELEASE, page, bound);
+        bench.apb_write(MTC_CMD_PAGE, uint32_t(page));
+        bench.apb_write(MTC_CMD, MTC_OP_RELEASE);
+        uint32_t status = 0;
+        for (;;) {
+          status = bench.apb_read(MTC_CMD_STATUS);
+          if (!(status & MTC_CMD_STATUS_BUSY) && (status & MTC_CMD_STATUS_DONE)) break;
+          TB_CHECK(bench.cycle - start <= bound, "%s: RELEASE of page %llu still busy after %llu cycles (CMD_STATUS "
+                   "%#x), bound %llu",
+                   phase, (unsigned long long)page, (unsigned long long)(bench.cycle - start), status,
+                   (unsigned long long)bound);
+          bench.run(8);
+        }
         TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "%s: RELEASE of page %llu ended with CMD_STATUS %#x", phase,
                  (unsigned long long)page, status);
         bench.model.release(page, bench.cycle);
@@ -272,7 +283,13 @@ TOP_TEST(bw_lock_wait) {
       bench.host.push(read);
       bench.host.last_progress = bench.cycle;
       uint64_t pushed = bench.cycle;
-      bench.run_until([&] { return read->done; }, bound, "a host read of a page the sweep may hold");
+      while (!read->done) {
+        TB_CHECK(bench.cycle - pushed <= bound, "%s: read of page %llu (accepted %s) has no last beat %llu cycles "
+                 "after it was issued, bound %llu",
+                 phase, (unsigned long long)page, read->accepted ? "at AR" : "not yet",
+                 (unsigned long long)(bench.cycle - pushed), (unsigned long long)bound);
+        bench.step();
+      }
       uint64_t from = read->accept_cycle ? read->accept_cycle : pushed;
       TB_CHECK(read->done_cycle - from <= bound, "%s: read of page %llu took %llu cycles from AR, bound %llu", phase,
                (unsigned long long)page, (unsigned long long)(read->done_cycle - from), (unsigned long long)bound);
@@ -389,6 +406,7 @@ TOP_TEST(bw_cap_change) {
   // 1,024-cycle windows with both registers unchanged and the bucket surely within BW_BURST
   unsigned windows = 0;
   uint64_t worst = 0, worst_cycle = 0, worst_allowed = 0;
+  uint64_t unsettled_excess = 0, unsettled_cycle = 0, unsettled_sum = 0;
   size_t last = 0;
   uint64_t sum = 0;
   for (size_t first = 0; first < background.size(); first++) {
@@ -409,6 +427,14 @@ TOP_TEST(bw_cap_change) {
                "allow %llu (registers last written at %llu)",
                (unsigned long long)sum, (unsigned long long)begin, setting.bytes, setting.burst,
                (unsigned long long)allowed, (unsigned long long)history.last_change_before(begin));
+    } else if (begin + kWindow <= stop) {
+      const CapSetting& then = history.at(begin + kWindow - 1);
+      uint64_t allowed = uint64_t(std::max(setting.bytes, then.bytes)) + std::max(setting.burst, then.burst);
+      if (sum > allowed && sum - allowed > unsettled_excess) {
+        unsettled_excess = sum - allowed;
+        unsettled_cycle = begin;
+        unsettled_sum = sum;
+      }
     }
     sum -= background[first].bytes;
   }
@@ -427,6 +453,9 @@ TOP_TEST(bw_cap_change) {
           bucket.consistent ? "holds" : "overdrawn", bucket.phase, (long long)bucket.worst_deficit,
           (unsigned long long)bucket.worst_cycle, windows, (unsigned long long)worst,
           (unsigned long long)worst_allowed, (unsigned long long)worst_cycle);
+  tb_note("bw_cap_change: windows not checked (a register write inside, or the bucket possibly above BW_BURST): "
+          "largest excess over the larger register values %llu bytes (%llu in the window from %llu)",
+          (unsigned long long)unsettled_excess, (unsigned long long)unsettled_sum, (unsigned long long)unsettled_cycle);
   tb_note("bw_cap_change: DEMOTION %u PROMOTION %u ZERO_PAGE %u INCOMPRESSIBLE %u JOB_TIMEOUT %u",
           counters[MTC_CNT_DEMOTION], counters[MTC_CNT_PROMOTION], counters[MTC_CNT_ZERO_PAGE],
           counters[MTC_CNT_INCOMPRESSIBLE], counters[MTC_CNT_JOB_TIMEOUT]);
@@ -467,6 +496,9 @@ TOP_TEST(bg_promote_under_writes) {
     demand_pages.insert(loaded.page);
     demands.push_back(loaded.page);
   }
+  // A short near latency lets 32 single-line writes keep the near AW channel busy every cycle
+  bench.near.config.latency_min = bench.near.config.latency_max = 16;
+  bench.near.config.ready_percent = 100;
   bench.start();
   bench.host.config.valid_percent = 100;
   bench.host.config.bready_percent = 100;
@@ -496,6 +528,15 @@ TOP_TEST(bg_promote_under_writes) {
     }
   };
   ports.attach(bench);
+  uint64_t storm_cycles = 0, aw_busy = 0;
+  auto sample_ports = bench.on_cycle;
+  bench.on_cycle = [&] {
+    sample_ports();
+    if (!bench.host.idle()) {
+      storm_cycles++;
+      aw_busy += bench.top->near_awvalid_o;
+    }
+  };
   auto decoding = [&] {
     for (int index : running)
       if (index >= 0) return true;
@@ -509,8 +550,8 @@ TOP_TEST(bg_promote_under_writes) {
   std::vector<uint64_t> latencies;
   std::vector<HostTxnPtr> demand_reads;
   for (uint64_t page : demands) {
-    for (unsigned i = 0; i < 48; i++, round++)
-      bench.host.push(line_write(bench.rng, uint8_t(round % 16), round % 32, 0, 64));
+    for (unsigned i = 0; i < 1500; i++, round++)
+      bench.host.push(line_write(bench.rng, uint8_t(round % 16), round % 32, bench.rng.below(64), 1));
     bench.run_until(decoding, 20000, "a background promotion to start its stream");
     bench.run(bench.rng.range(60, 250));
     overlapped += decoding();
@@ -541,9 +582,10 @@ TOP_TEST(bg_promote_under_writes) {
   auto counters = bench.read_counters();
   std::string demand_text;
   for (uint64_t latency : latencies) demand_text += " " + std::to_string(latency);
-  tb_note("bg_promote_under_writes: %u full-page host writes, demand reads AR to last beat:%s (%u of %zu issued "
-          "while a background stream was running)",
-          round, demand_text.c_str(), overlapped, demands.size());
+  tb_note("bg_promote_under_writes: %u single-line host writes, near AWVALID high in %.1f%% of the cycles with host "
+          "traffic, demand reads AR to last beat:%s (%u of %zu issued while a background stream was running)",
+          round, 100.0 * double(aw_busy) / double(std::max<uint64_t>(storm_cycles, 1)), demand_text.c_str(),
+          overlapped, demands.size());
   tb_note("bg_promote_under_writes: %zu background streams ended, far AR to last frame line median %llu max %llu, "
           "%u abandoned, PROMOTION %u PREEMPT %u JOB_TIMEOUT %u",
           stream_times.size(), (unsigned long long)median(stream_times), (unsigned long long)largest(stream_times),
@@ -645,8 +687,8 @@ TOP_TEST(demote_far_stall) {
   for (size_t i = 0; i < jobs.size(); i++) {
     auto& job = jobs[i];
     char part[160];
-    std::snprintf(part, sizeof part, " [%zu slot %u read %llu line +%lld AWVALID +%lld%s B +%lld]", i, job.slot,
-                  (unsigned long long)(job.read - stall_start),
+    std::snprintf(part, sizeof part, " [%zu slot %u read %lld line +%lld AWVALID +%lld%s B +%lld]", i, job.slot,
+                  (long long)(job.read - stall_start),
                   job.first_line ? (long long)(job.first_line - job.read) : -1LL,
                   job.stream_valid ? (long long)(job.stream_valid - job.first_line) : -1LL, job.queued ? " queued" : "",
                   job.last_b ? (long long)(job.last_b - job.read) : -1LL);
@@ -677,7 +719,10 @@ TOP_TEST(demote_far_stall) {
              "last far B, JOB_TIMEOUT is %llu",
              job.slot, (unsigned long long)(job.last_b - job.read), (unsigned long long)timeout);
   }
-  TB_CHECK(stalled >= 2, "only %u demotions started during the stall, so the output halves never filled", stalled);
+  // A finished stream waits in its output half while the next page packs into the other one
+  TB_CHECK(stalled >= 2, "only %u demotion started in %llu cycles of far AWREADY low with %u pages left to demote, "
+           "so a slow far port held the compressor",
+           stalled, (unsigned long long)stall, 16 - unsigned(jobs.size()) + stalled);
   TB_CHECK(unwritten <= counters[MTC_CNT_INCOMPRESSIBLE], "%u demotions never finished their far writes, "
            "INCOMPRESSIBLE %u", unwritten, counters[MTC_CNT_INCOMPRESSIBLE]);
   TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0, "JOB_TIMEOUT %u", counters[MTC_CNT_JOB_TIMEOUT]);
@@ -712,7 +757,9 @@ TOP_TEST(perf_far_latency_dense) {
     size_t length;
   };
   std::vector<Dense> ranked;
+  std::set<std::array<uint8_t, 4096>> seen;
   for (auto& page : corpus) {
+    if (!seen.insert(page.bytes).second) continue;
     auto block = lz4_block(page.bytes);
     if (block.empty() || block.size() > kStreamMax) continue;
     ranked.push_back(Dense{&page, lz4_sequences(block), block.size()});
@@ -731,7 +778,7 @@ TOP_TEST(perf_far_latency_dense) {
           corpus.size(), typical, count, counts.c_str());
 
   // Every page twice: one copy is served once to warm its entry, the other stays cold
-  const unsigned near_pages = count + 8;
+  const unsigned near_pages = 2 * count + 8;
   bench.model.layout.frame_count = near_pages;
   bench.clear_table();
   preload_near_range(bench, 0, near_pages);
