@@ -45,6 +45,36 @@ Failing tests
        slots. The specification sets no rule on how the sweep shares its
        turns between classes, so either such a rule is added or the test's
        expectation changes.
+   * - ``top_bw_lock_wait``
+     - After two background promotions ``BW_BURST`` is lowered to 4,096, so
+       no further background job can be admitted. A host read of page 101, a
+       referenced FAR page just ahead of the sweep, is accepted and has no
+       last beat 5,696 cycles later (``JOB_TIMEOUT`` plus 1,200 cycles for
+       its own stream plus 400 for lookups). Nothing is logged and no job
+       times out. The sweep holds the page locked for a promotion the cap
+       never admits (design review row R3-5). The release and ``BW_BYTES`` = 0
+       phases behind it are not reached.
+   * - ``top_demote_far_stall``
+     - The far tier holds AWREADY low for 3,000 cycles from the first
+       demotion's frame read, with 15 compressible pages NEAR below the low
+       watermark. No second demotion starts its frame read until the first
+       stream's last far B, and demotions run one at a time also without the
+       stall (a frame read about every 750 cycles). A slow far port therefore
+       holds the compressor, although a finished stream should wait in its
+       output half while the next page packs into the other (see the
+       compressor section of the architecture notes). Every job ends within
+       ``JOB_TIMEOUT`` and all data is correct. The page time seen at the
+       ports, from the first frame line to the stream's first far AWVALID, is
+       575 cycles median and 607 at most.
+   * - ``top_perf_far_latency_dense``
+     - The 16 distinct ELF pages with the most sequences among 1,024 (520 to
+       725 sequences, 2,119 to 3,238 stream bytes, against a median of 286
+       sequences) are read at line 63 with 60 cycles of near and far latency.
+       With a metadata miss the first beat comes 429 cycles after AR (page
+       516, median 409) against 420. The slowest read spends 66 cycles to the
+       fill, 8 to the far AR, 61 to the first far beat, 292 from there to the
+       frame write of line 63 and 2 to R (design review row R3-1). With a hit
+       the worst is 362.
    * - ``comp_synthetic_rate``
      - Literals are packed only once the match that ends their run has been
        found, at 16 bytes a cycle, so a long literal run that ends late in
@@ -196,6 +226,13 @@ Open weaknesses
        only ``ip_q`` to the ``read_o`` port, by 87 ps under the unit's port
        delay. In the decoder that output feeds the stream buffer's read. The
        whole decoder has not yet been timed with this parser.
+   * - Bandwidth cap check
+     - ``top_bw_cap_change`` checks the bucket of the migration engine section
+       at every refill phase, but with a refill that never lowers the level
+       and without the cut that a write of ``BW_BURST`` makes, so it accepts
+       somewhat more than the rule allows. It checks the 1,024-cycle form only
+       in windows with both registers unchanged and the bucket surely within
+       ``BW_BURST`` (800 windows on seed 1).
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a

@@ -720,9 +720,9 @@ TOP_TEST(demote_far_stall) {
              job.slot, (unsigned long long)(job.last_b - job.read), (unsigned long long)timeout);
   }
   // A finished stream waits in its output half while the next page packs into the other one
-  TB_CHECK(stalled >= 2, "only %u demotion started in %llu cycles of far AWREADY low with %u pages left to demote, "
-           "so a slow far port held the compressor",
-           stalled, (unsigned long long)stall, 16 - unsigned(jobs.size()) + stalled);
+  TB_CHECK(stalled >= 2, "only %u demotion started in %llu cycles of far AWREADY low with %u pages still NEAR, so a "
+           "slow far port held the compressor",
+           stalled, (unsigned long long)stall, 16 - stalled);
   TB_CHECK(unwritten <= counters[MTC_CNT_INCOMPRESSIBLE], "%u demotions never finished their far writes, "
            "INCOMPRESSIBLE %u", unwritten, counters[MTC_CNT_INCOMPRESSIBLE]);
   TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0, "JOB_TIMEOUT %u", counters[MTC_CNT_JOB_TIMEOUT]);
