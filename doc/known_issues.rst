@@ -45,15 +45,6 @@ Failing tests
        slots. The specification sets no rule on how the sweep shares its
        turns between classes, so either such a rule is added or the test's
        expectation changes.
-   * - ``top_bw_lock_wait``
-     - After two background promotions ``BW_BURST`` is lowered to 4,096, so
-       no further background job can be admitted. A host read of page 101, a
-       referenced FAR page just ahead of the sweep, is accepted and has no
-       last beat 5,696 cycles later (``JOB_TIMEOUT`` plus 1,200 cycles for
-       its own stream plus 400 for lookups). Nothing is logged and no job
-       times out. The sweep holds the page locked for a promotion the cap
-       never admits (design review row R3-5). The release and ``BW_BYTES`` = 0
-       phases behind it are not reached.
    * - ``top_demote_far_stall``
      - The far tier holds AWREADY low for 3,000 cycles from the first
        demotion's frame read, with 15 compressible pages NEAR below the low
@@ -232,7 +223,7 @@ Open weaknesses
        and without the cut that a write of ``BW_BURST`` makes, so it accepts
        somewhat more than the rule allows. It checks the 1,024-cycle form only
        in windows with both registers unchanged and the bucket surely within
-       ``BW_BURST`` (800 windows on seed 1).
+       ``BW_BURST`` (832 windows on seed 1).
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
