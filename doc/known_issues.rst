@@ -50,13 +50,13 @@ Failing tests
        demotion's frame read, with 15 compressible pages NEAR below the low
        watermark. No second demotion starts its frame read until the first
        stream's last far B, and demotions run one at a time also without the
-       stall (a frame read about every 750 cycles). A slow far port therefore
+       stall (a frame read about every 700 to 850 cycles). A slow far port therefore
        holds the compressor, although a finished stream should wait in its
        output half while the next page packs into the other (see the
        compressor section of the architecture notes). Every job ends within
        ``JOB_TIMEOUT`` and all data is correct. The page time seen at the
        ports, from the first frame line to the stream's first far AWVALID, is
-       575 cycles median and 607 at most.
+       596 cycles median and 641 at most.
    * - ``top_perf_far_latency_dense``
      - The 16 distinct ELF pages with the most sequences among 1,024 (520 to
        725 sequences, 2,119 to 3,238 stream bytes, against a median of 286
