@@ -50,9 +50,9 @@ Failing tests
        demotion's frame read, with 15 compressible pages NEAR below the low
        watermark. No second demotion starts its frame read until the first
        stream's last far B, and demotions run one at a time also without the
-       stall (a frame read about every 700 to 850 cycles). A slow far port therefore
-       holds the compressor, although a finished stream should wait in its
-       output half while the next page packs into the other (see the
+       stall (a frame read about every 700 to 850 cycles). A slow far port
+       therefore holds the compressor, although a finished stream should wait
+       in its output half while the next page packs into the other (see the
        compressor section of the architecture notes). Every job ends within
        ``JOB_TIMEOUT`` and all data is correct. The page time seen at the
        ports, from the first frame line to the stream's first far AWVALID, is
