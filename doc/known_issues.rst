@@ -45,6 +45,27 @@ Failing tests
        slots. The specification sets no rule on how the sweep shares its
        turns between classes, so either such a rule is added or the test's
        expectation changes.
+   * - ``top_demote_far_stall``
+     - The far tier holds AWREADY low for 3,000 cycles from the first
+       demotion's frame read, with 15 compressible pages NEAR below the low
+       watermark. No second demotion starts its frame read until the first
+       stream's last far B, and demotions run one at a time also without the
+       stall (a frame read about every 700 to 850 cycles). A slow far port
+       therefore holds the compressor, although a finished stream should wait
+       in its output half while the next page packs into the other (see the
+       compressor section of the architecture notes). Every job ends within
+       ``JOB_TIMEOUT`` and all data is correct. The page time seen at the
+       ports, from the first frame line to the stream's first far AWVALID, is
+       596 cycles median and 641 at most.
+   * - ``top_perf_far_latency_dense``
+     - The 16 distinct ELF pages with the most sequences among 1,024 (520 to
+       725 sequences, 2,119 to 3,238 stream bytes, against a median of 286
+       sequences) are read at line 63 with 60 cycles of near and far latency.
+       With a metadata miss the first beat comes 429 cycles after AR (page
+       516, median 409) against 420. The slowest read spends 66 cycles to the
+       fill, 8 to the far AR, 61 to the first far beat, 292 from there to the
+       frame write of line 63 and 2 to R (design review row R3-1). With a hit
+       the worst is 362.
    * - ``comp_synthetic_rate``
      - Literals are packed only once the match that ends their run has been
        found, at 16 bytes a cycle, so a long literal run that ends late in
@@ -182,6 +203,13 @@ Open weaknesses
        only ``ip_q`` to the ``read_o`` port, by 87 ps under the unit's port
        delay. In the decoder that output feeds the stream buffer's read. The
        whole decoder has not yet been timed with this parser.
+   * - Bandwidth cap check
+     - ``top_bw_cap_change`` checks the bucket of the migration engine section
+       at every refill phase, but with a refill that never lowers the level
+       and without the cut that a write of ``BW_BURST`` makes, so it accepts
+       somewhat more than the rule allows. It checks the 1,024-cycle form only
+       in windows with both registers unchanged and the bucket surely within
+       ``BW_BURST`` (832 windows on seed 1).
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a
