@@ -19,6 +19,14 @@ Missed targets
      - A read served from the decompress buffer with no free frame took at
        most 593 cycles (``make test``, ``top_perf_far_latency``). No target
        is set for it.
+   * - Far-page latency on dense pages (``top_perf_far_latency_dense``)
+     - The last line of the densest ELF pages (520 to 725 sequences) returns
+       its first beat 429 cycles after AR with a metadata miss, against 420
+       (``make test``). Over the ordinary corpus pages the maximum is 413 to
+       414 (``top_perf_far_latency``). This is the second design of the
+       decoder measured against the target (the first reached 437 on the
+       ordinary pages). Planning four sequences a beat, as the design review
+       proposes, has not been built.
    * - Coverage
      - No coverage figure has been measured. ``make coverage`` exists, but
        the line-coverage build of the top-level bench did not finish
@@ -289,8 +297,10 @@ Not run
        fails setup before placement. No unit has been routed, so there is no
        setup, hold or DRC figure after layout.
    * - ``make synth`` on ``mtc_top``
-     - The whole block had not finished technology mapping after more than
-       an hour, so there is no timing figure for it. Unit runs of ``mtc_meta``
+     - A run on the design as it stood before the changes listed here
+       (785,286 gates going into mapping) was stopped by a three-hour limit
+       in technology mapping, so there is no timing figure for the whole
+       block. Unit runs of ``mtc_meta``
        (still in mapping after an hour, also with its flags in a register
        file) and ``mtc_host`` did not finish either.
    * - Gate-level simulation (``make gates``)
