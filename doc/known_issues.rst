@@ -17,7 +17,7 @@ Missed targets
      - Reason and best figure
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
-       most 593 cycles (``make test``, ``top_perf_far_latency``). No target
+       most 598 cycles (``make test``, ``top_perf_far_latency``). No target
        is set for it.
    * - Far-page latency on dense pages (``top_perf_far_latency_dense``)
      - The last line of the densest ELF pages (520 to 725 sequences) returns
@@ -27,11 +27,19 @@ Missed targets
        decoder measured against the target (the first reached 437 on the
        ordinary pages). Planning four sequences a beat, as the design review
        proposes, has not been built.
-   * - Coverage
-     - No coverage figure has been measured. ``make coverage`` exists, but
-       the line-coverage build of the top-level bench did not finish
-       compiling within 20 minutes, so CI does not run it yet and the 90%
-       target is neither met nor shown to be missed.
+   * - Cover points
+     - ``make coverage`` reaches 98.6% of the RTL's lines and 98.2% of its
+       branches over the whole test list, above the 90% target, with no
+       exclusion. Of the 134 cover bins of ``dv/cover/mtc_cover.sv``, 126
+       are hit. Not hit at the top level: a write with AWLEN 255
+       (``c_awlen_255``), the decoder ending on ``ErrFmtShort`` or
+       ``ErrFmtLengthField`` (``cg_errors.cp_decoded`` bins 7 and 9) and the
+       same two codes in the log (``cp_logged`` bins 12 and 22), a host
+       lookup answered as failed (``c_meta_failed``), a migration request
+       told to retry on a lock (``cg_retry.cp_migrate.locked``) and the
+       empty-ring event (``c_empty_ring``), which only
+       ``top_empty_ring_storm`` raises and a failing test writes no coverage
+       data. The bins count in order of the values they list.
 
 Failing tests
 -------------

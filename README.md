@@ -110,6 +110,7 @@ the requirements.
 | Fuzzed streams, CI subset | as above | 40,000 with 0 failures, 99.948% agreement | `make test` (`decomp_fuzz_subset`) |
 | Protocol models | complete with no error | both complete with no error, in seconds | `make model` |
 | Formal proofs (arbiter, FIFO, free path, lock table, job bound, job ownership, host ordering and hazards) | proved | six proved unbounded (PDR or k-induction), host port proved to 8 cycles at full size | `make formal` |
+| Coverage over the whole test list | 90% of lines and branches, every cover point hit | 98.6% of lines, 98.2% of branches, 126 of 134 cover bins (the 8 not hit are listed in the known issues) | `make coverage` |
 | Mutants | every row killed, at most two waived | 27 of 30 killed, 2 waived, 1 proved equivalent | `make mutants` |
 
 The corpus is built from the ELF files and Python sources of the machine
