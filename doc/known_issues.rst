@@ -263,6 +263,11 @@ Open weaknesses
        machine. Moving valid and dirty to RAM
        as well would need a walk in place of the clear and a read port for
        the scan.
+   * - Review of the latest changes
+     - The metadata flags in a register file with their stage 0 bypass, the
+       decoder start withdraw on preemption, and the cap's reservation at the
+       sweep with frame writes in the near-port round robin came after the
+       last independent review and have not been reviewed in the same way.
    * - Allocator proof
      - No proof covers the rule that a slot is handed out at most once
        between frees. The rule rests on the allocation bitmap in the near
