@@ -186,12 +186,13 @@ def run(args):
     if len(waived) > 2:
         print(f"more than two waived mutants: {', '.join(waived)}")
         return 1
-    unlisted = [row["id"] for row, verdict in results if verdict != "killed" and row["id"] not in listed]
+    unlisted = [row["id"] for row, verdict in results
+                if verdict != "killed" and listed.get(row["id"]) not in ("waived", "proved")]
     for row, verdict in results:
         if verdict != "killed" and row["id"] in listed:
             print(f"mutant {row['id']}: {verdict}, {listed[row['id']]} in {OPEN}")
     if unlisted:
-        print("mutants not killed and not listed: " + ", ".join(unlisted))
+        print("mutants not killed and neither waived nor proved: " + ", ".join(unlisted))
         return 1
     return 0
 
