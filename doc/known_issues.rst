@@ -268,6 +268,11 @@ Open weaknesses
        decoder start withdraw on preemption, and the cap's reservation at the
        sweep with frame writes in the near-port round robin came after the
        last independent review and have not been reviewed in the same way.
+   * - Repeated tracker code
+     - The read and write trackers declare the same staging struct and decode
+       their bursts the same way (``mtc_host_read.sv`` and
+       ``mtc_host_write.sv``). The struct belongs in the package and has not
+       been moved yet.
    * - Allocator proof
      - No proof covers the rule that a slot is handed out at most once
        between frees. The rule rests on the allocation bitmap in the near
