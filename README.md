@@ -90,6 +90,8 @@ of the RTL and runs its test. Outside CI: `make model` (rumur), `make fuzz`
 corruption test on `SOAK_SEEDS` seeds from `SOAK_FIRST`, each for
 `SOAK_ROUNDS` rounds of traffic.
 
+A full `.ci/run` took 40 minutes on an 8-core machine, against the half hour it aims at.
+
 The testbench needs Verilator 5, liblz4 and zlib (Debian packages
 `liblz4-dev` and `zlib1g-dev`). The models need the Debian package `rumur`.
 
