@@ -112,8 +112,22 @@ module mtc_decomp_parser
   logic                        fetch_go;
   logic                        fetch_on;
 
+  // The fetch compares take the read word from their own copy of ip_q,
+  // kept inverted so that synthesis does not merge it with ip_q. The low
+  // bits of ip_q select the window rotation and carry a fan-out of
+  // thousands, which made the read_o path miss.
+  logic [      WordW-1:0]      base_word_n_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_word_n_q <= '1;
+    end else begin
+      base_word_n_q <= ~ip_d[PosW-1:5];
+    end
+  end
+
   assign fetch_on = (state_q != ParseIdle) && (state_q != ParseDone) && (state_q != ParseError);
-  assign base_word = ip_q[PosW-1:5];
+  assign base_word = ~base_word_n_q;
   assign ready_eff = (ready_q > base_word) ? ready_q : base_word;
   assign fetch_eff = (fetch_q > base_word) ? fetch_q : base_word;
   assign fetch_go  = fetch_on
@@ -712,5 +726,6 @@ module mtc_decomp_parser
   `MTC_ASSERT(PushFitsQueue, 32'(seq_count_o) <= 32'(seq_free_i), clk_i, rst_ni)
   `MTC_ASSERT(LastEndsPage, emit_last |-> op_d == PageEnd, clk_i, rst_ni)
   `MTC_ASSERT(TokenRetired, token_fed |-> progress, clk_i, rst_ni)
+  `MTC_ASSERT(FetchCopyTracks, base_word == ip_q[PosW-1:5], clk_i, rst_ni)
   `MTC_ASSERT(ReadInBuffer, read_o |-> read_word_o < StreamBeatW'(StreamBeats), clk_i, rst_ni)
 endmodule
