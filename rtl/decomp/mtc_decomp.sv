@@ -109,9 +109,9 @@ module mtc_decomp
   logic        [           1:0] seq_push;
   decomp_seq_t [           2:0] seq_in;
   logic        [  SeqFreeW-1:0] seq_free;
-  logic        [           1:0] seq_pop;
-  decomp_seq_t [           2:0] seq_head;
-  logic        [           2:0] seq_head_valid;
+  logic        [   SeqPopW-1:0] seq_pop;
+  decomp_seq_t [  BeatSeqs-1:0] seq_head;
+  logic        [  BeatSeqs-1:0] seq_head_valid;
   logic                         parse_err;
   err_code_e                    parse_code;
   logic                         parse_last;
@@ -155,13 +155,15 @@ module mtc_decomp
   );
 
   // Stream words the executor may read literals from, every one once the
-  // whole stream is in
+  // whole stream is in. We count from the job's own buffer register and the
+  // stored length, because the executor never plans in the start cycle and
+  // the setup and start ports would otherwise reach its plan stage.
   logic [StreamBeatW:0] stream_words;
   logic [StreamBeatW:0] lit_words;
 
-  assign stream_words = (StreamBeatW + 1)'((13'(parse_length) + 13'd31) >> 5);
-  assign lit_words    = ((StreamBeatW + 1)'(stream_arrived[buffer]) >= stream_words)
-                      ? '1 : (StreamBeatW + 1)'(stream_arrived[buffer]);
+  assign stream_words = (StreamBeatW + 1)'((13'(stream_length[job_buffer_q]) + 13'd31) >> 5);
+  assign lit_words    = ((StreamBeatW + 1)'(stream_arrived[job_buffer_q]) >= stream_words)
+                      ? '1 : (StreamBeatW + 1)'(stream_arrived[job_buffer_q]);
 
   // Executor
   logic                  line_push;

@@ -1,5 +1,5 @@
 // Sequence executor. Each cycle it plans one 16-byte output beat from the
-// current sequence and, while each one ends inside the beat, up to two more.
+// current sequence and, while each one ends inside the beat, up to three more.
 // The next stage reads one 64-byte literal window and one match source per
 // sequence and resolves every byte to a literal, a port or an earlier byte of
 // the same beat, so a merged match may copy bytes the beat itself produces.
@@ -14,9 +14,9 @@ module mtc_decomp_exec
     input  logic                          rst_ni,
     input  logic                          start_i,
     input  logic                          stop_i,
-    input  logic        [            2:0] seq_valid_i,
-    input  decomp_seq_t [            2:0] seq_i,
-    output logic        [            1:0] seq_pop_o,
+    input  logic        [   BeatSeqs-1:0] seq_valid_i,
+    input  decomp_seq_t [   BeatSeqs-1:0] seq_i,
+    output logic        [    SeqPopW-1:0] seq_pop_o,
     output logic                          lit_read_o,
     output logic        [StreamBeatW-1:0] lit_word_o,
     input  logic        [ 2*FarDataW-1:0] lit_data_i,
@@ -92,12 +92,17 @@ module mtc_decomp_exec
     logic [BeatCountW-1:0] match_start;
     logic [BeatCountW-1:0] stop;
     logic [PosW-1:0]       base;
+    logic [StreamLenW-1:0] rest_src;
+    logic [PosW-1:0]       rest_lit;
+    logic [PosW-1:0]       rest_match;
   } merge_t;
 
+  // The match base and what is left of the sequence are worked out here for
+  // each start position, so no adder sits behind the pick
   function automatic merge_t merge_share(
       input logic [BeatCountW-1:0] start, input logic valid, input logic [StreamLenW-1:0] lit_src,
       input logic [PosW-1:0] lit_len, input logic [PosW-1:0] match_len,
-      input logic [StreamLenW-1:0] window_base);
+      input logic [StreamLenW-1:0] window_base, input logic [PosW-1:0] origin);
     merge_t                  share;
     logic                    take;
     logic   [     LitIdxW:0] window;
@@ -117,109 +122,101 @@ module mtc_decomp_exec
     if (match_len < PosW'(share.match_count)) share.match_count = BeatCountW'(match_len);
     if (PosW'(share.lit_count) != lit_len || !take) share.match_count = '0;
     share.stop = share.match_start + share.match_count;
-    share.base = '0;
+    share.base = origin + PosW'(share.match_start);
     share.finish = take && (PosW'(share.lit_count) == lit_len)
                 && (PosW'(share.match_count) == match_len);
+    share.rest_src = lit_src + StreamLenW'(share.lit_count);
+    share.rest_lit = lit_len - PosW'(share.lit_count);
+    share.rest_match = match_len - PosW'(share.match_count);
     return share;
   endfunction
 
   logic   [StreamLenW-1:0]                 window_base;
-  merge_t                                  merge_b;
-  merge_t                                  merge_c;
-  logic   [    Merges-1:0][StreamLenW-1:0] merge_rel;
+  merge_t [    Merges-1:0]                 merge;
+  merge_t [    Merges-1:0][     BeatOut:0] option;
+  logic   [    Merges-1:0][      PosW-1:0] origin;
+  logic   [    Merges-1:0]                 merge_finish;
   logic   [    Merges-1:0][BeatCountW-1:0] merge_lit;
   logic   [    Merges-1:0][BeatCountW-1:0] merge_match;
-  logic   [    Merges-1:0][BeatCountW-1:0] merge_match_start;
-  logic   [    Merges-1:0][      PosW-1:0] merge_base;
-  logic   [    Merges-1:0]                 merge_finish;
   logic   [BeatCountW-1:0]                 total;
 
   assign window_base = {lit_ptr_q[StreamLenW-1:5], 5'd0};
 
   // Each merged sequence is worked out for every start position in parallel
   // and then picked by where the sequence before it stopped. This keeps the
-  // three sequences of a beat from forming one long arithmetic chain.
-  merge_t [BeatOut:0] option_b;
-  merge_t [BeatOut:0] option_c;
+  // four sequences of a beat from forming one long arithmetic chain.
+  for (genvar m = 0; m < Merges; m++) begin : g_option
+    assign origin[m] = op_q - PosW'(seq_i[m].offset);
 
-  for (genvar start = 0; start <= BeatOut; start++) begin : g_option
-    assign option_b[start] = merge_share(
-        BeatCountW'(start),
-        seq_valid_i[0],
-        seq_i[0].lit_src,
-        seq_i[0].lit_len,
-        seq_i[0].match_len,
-        window_base
-    );
-    assign option_c[start] = merge_share(
-        BeatCountW'(start),
-        seq_valid_i[1],
-        seq_i[1].lit_src,
-        seq_i[1].lit_len,
-        seq_i[1].match_len,
-        window_base
-    );
+    for (genvar start = 0; start <= BeatOut; start++) begin : g_start
+      assign option[m][start] = merge_share(
+          BeatCountW'(start),
+          seq_valid_i[m],
+          seq_i[m].lit_src,
+          seq_i[m].lit_len,
+          seq_i[m].match_len,
+          window_base,
+          origin[m]
+      );
+    end
   end
 
   always_comb begin
-    merge_b = option_b[used];
-    if (!finish) begin
-      merge_b.finish      = 1'b0;
-      merge_b.lit_count   = '0;
-      merge_b.match_count = '0;
-      merge_b.match_start = used;
-      merge_b.stop        = used;
-    end
-    merge_b.base = op_q + PosW'(merge_b.match_start) - PosW'(seq_i[0].offset);
+    logic [BeatCountW-1:0] start;
+    logic                  open;
 
-    merge_c      = option_c[merge_b.stop];
-    if (!merge_b.finish) begin
-      merge_c.finish      = 1'b0;
-      merge_c.lit_count   = '0;
-      merge_c.match_count = '0;
-      merge_c.match_start = merge_b.stop;
-      merge_c.stop        = merge_b.stop;
+    start = used;
+    open  = finish;
+    for (int unsigned m = 0; m < Merges; m++) begin
+      merge[m] = option[m][start];
+      if (!open) begin
+        merge[m].finish      = 1'b0;
+        merge[m].lit_count   = '0;
+        merge[m].match_count = '0;
+        merge[m].match_start = start;
+        merge[m].stop        = start;
+        merge[m].rest_src    = seq_i[m].lit_src;
+        merge[m].rest_lit    = seq_i[m].lit_len;
+        merge[m].rest_match  = seq_i[m].match_len;
+      end
+      start = merge[m].stop;
+      open  = merge[m].finish;
     end
-    merge_c.base = op_q + PosW'(merge_c.match_start) - PosW'(seq_i[1].offset);
   end
 
-  assign merge_rel         = {merge_c.rel, merge_b.rel};
-  assign merge_lit         = {merge_c.lit_count, merge_b.lit_count};
-  assign merge_match       = {merge_c.match_count, merge_b.match_count};
-  assign merge_match_start = {merge_c.match_start, merge_b.match_start};
-  assign merge_base        = {merge_c.base, merge_b.base};
-  assign merge_finish      = {merge_c.finish, merge_b.finish};
-  assign total             = merge_c.stop;
+  for (genvar m = 0; m < Merges; m++) begin : g_merge_fields
+    assign merge_finish[m] = merge[m].finish;
+    assign merge_lit[m]    = merge[m].lit_count;
+    assign merge_match[m]  = merge[m].match_count;
+  end
 
-  // Sequences used up this cycle, and the one left as current
+  assign total = merge[Merges-1].stop;
+
+  // Sequences used up this cycle, and the one left as current. The merged
+  // ones finish in order, so the first unfinished one stays.
   decomp_seq_t rest;
   logic        rest_valid;
 
   always_comb begin
-    seq_pop_o  = 2'd0;
+    seq_pop_o  = '0;
     rest       = seq_i[0];
     rest_valid = 1'b0;
     if (!busy_q) begin
-      seq_pop_o  = {1'b0, seq_valid_i[0]};
+      seq_pop_o  = SeqPopW'(seq_valid_i[0]);
       rest_valid = seq_valid_i[0];
     end else if (plan && finish) begin
-      if (merge_finish[1]) begin
-        seq_pop_o  = 2'd2 + 2'(seq_valid_i[2]);
-        rest       = seq_i[2];
-        rest_valid = seq_valid_i[2];
-      end else if (merge_finish[0]) begin
-        seq_pop_o      = 2'd1 + 2'(seq_valid_i[1]);
-        rest           = seq_i[1];
-        rest_valid     = seq_valid_i[1];
-        rest.lit_src   = seq_i[1].lit_src + StreamLenW'(merge_lit[1]);
-        rest.lit_len   = seq_i[1].lit_len - PosW'(merge_lit[1]);
-        rest.match_len = seq_i[1].match_len - PosW'(merge_match[1]);
-      end else begin
-        seq_pop_o      = {1'b0, seq_valid_i[0]};
-        rest_valid     = seq_valid_i[0];
-        rest.lit_src   = seq_i[0].lit_src + StreamLenW'(merge_lit[0]);
-        rest.lit_len   = seq_i[0].lit_len - PosW'(merge_lit[0]);
-        rest.match_len = seq_i[0].match_len - PosW'(merge_match[0]);
+      seq_pop_o  = SeqPopW'(Merges) + SeqPopW'(seq_valid_i[Merges]);
+      rest       = seq_i[Merges];
+      rest_valid = seq_valid_i[Merges];
+      for (int m = Merges - 1; m >= 0; m--) begin
+        if (!merge_finish[m]) begin
+          seq_pop_o      = SeqPopW'(m) + SeqPopW'(seq_valid_i[m]);
+          rest           = seq_i[m];
+          rest_valid     = seq_valid_i[m];
+          rest.lit_src   = merge[m].rest_src;
+          rest.lit_len   = merge[m].rest_lit;
+          rest.match_len = merge[m].rest_match;
+        end
       end
     end
   end
@@ -260,27 +257,32 @@ module mtc_decomp_exec
   logic       [Ports-1:0][   PosW-1:0] plan_base;
   logic       [Ports-1:0][OffsetW-1:0] span_offset;
 
-  assign span_offset         = {seq_i[1].offset, seq_i[0].offset, offset_q};
   assign span[0].lit_start   = '0;
   assign span[0].match_start = lit_count;
   assign span[0].stop        = used;
   assign span[0].lit_index   = LitIdxW'(lit_ptr_q[4:0]);
-  assign span[1].lit_start   = used;
-  assign span[1].match_start = merge_b.match_start;
-  assign span[1].stop        = merge_b.stop;
-  assign span[1].lit_index   = LitIdxW'(merge_b.rel);
-  assign span[2].lit_start   = merge_b.stop;
-  assign span[2].match_start = merge_c.match_start;
-  assign span[2].stop        = merge_c.stop;
-  assign span[2].lit_index   = LitIdxW'(merge_c.rel);
+  assign span_offset[0]      = offset_q;
+  assign plan_read[0]        = (match_count != '0);
+  assign plan_base[0]        = base;
+
+  for (genvar m = 0; m < Merges; m++) begin : g_merge_span
+    if (m == 0) begin : g_first
+      assign span[m+1].lit_start = used;
+    end else begin : g_later
+      assign span[m+1].lit_start = merge[m-1].stop;
+    end
+    assign span[m+1].match_start = merge[m].match_start;
+    assign span[m+1].stop        = merge[m].stop;
+    assign span[m+1].lit_index   = LitIdxW'(merge[m].rel);
+    assign span_offset[m+1]      = seq_i[m].offset;
+    assign plan_read[m+1]        = (merge[m].match_count != '0);
+    assign plan_base[m+1]        = merge[m].base;
+  end
 
   for (genvar port = 0; port < Ports; port++) begin : g_span
     assign span[port].reach = (span_offset[port] >= OffsetW'(BeatOut))
                             ? BeatCountW'(BeatOut) : BeatCountW'(span_offset[port]);
   end
-
-  assign plan_read = {merge_match[1] != '0, merge_match[0] != '0, match_count != '0};
-  assign plan_base = {merge_base, base};
 
   // Select stage: literal and page reads, byte selects
   logic                                   s2_valid_q;
@@ -468,6 +470,7 @@ module mtc_decomp_exec
         FromPortA: out_bytes[k] = hist_bytes[0][x2_sel_q[k].index[BeatIdxW-1:0]];
         FromPortB: out_bytes[k] = hist_bytes[1][x2_sel_q[k].index[BeatIdxW-1:0]];
         FromPortC: out_bytes[k] = hist_bytes[2][x2_sel_q[k].index[BeatIdxW-1:0]];
+        FromPortD: out_bytes[k] = hist_bytes[3][x2_sel_q[k].index[BeatIdxW-1:0]];
         default:   out_bytes[k] = lit_bytes[x2_sel_q[k].index];
       endcase
     end
@@ -530,11 +533,11 @@ module mtc_decomp_exec
     `MTC_ASSERT(MergedSourceInPage,
                 plan && merge_match[m] != '0
                 |-> (seq_i[m].offset != '0)
-                && (32'(seq_i[m].offset) <= 32'(op_q) + 32'(merge_match_start[m])),
+                && (32'(seq_i[m].offset) <= 32'(op_q) + 32'(merge[m].match_start)),
                 clk_i, rst_ni)
     `MTC_ASSERT(
         MergedLiteralsInWindow,
-        plan && merge_lit[m] != '0 |-> (32'(merge_rel[m]) + 32'(merge_lit[m]) <= 32'(LitWindow)),
+        plan && merge_lit[m] != '0 |-> (32'(merge[m].rel) + 32'(merge_lit[m]) <= 32'(LitWindow)),
         clk_i, rst_ni)
   end
   `MTC_ASSERT(

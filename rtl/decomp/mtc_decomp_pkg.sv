@@ -15,7 +15,8 @@ package mtc_decomp_pkg;
   localparam int unsigned BeatCountW = BeatIdxW + 1;
   localparam int unsigned LitWindow = 2 * FarBeatBytes;
   localparam int unsigned LitIdxW = $clog2(LitWindow);
-  localparam int unsigned BeatSeqs = 3;
+  localparam int unsigned BeatSeqs = 4;
+  localparam int unsigned SeqPopW = $clog2(BeatSeqs + 1);
 
   // A sequence as the executor sees it. A zero match length marks the last
   // sequence, which carries literals only.
@@ -45,7 +46,8 @@ package mtc_decomp_pkg;
     FromPortA = 3'd1,
     FromPortB = 3'd2,
     FromPortC = 3'd3,
-    FromBeat  = 3'd4
+    FromPortD = 3'd4,
+    FromBeat  = 3'd5
   } byte_src_e;
 
   typedef struct packed {

@@ -17,6 +17,7 @@ module mtc_decomp_select
   `include "mtc_assert.svh"
 
   localparam int unsigned Rounds = BeatIdxW;
+  localparam int unsigned OwnerW = $clog2(BeatSeqs);
 
   logic      [BeatCountW-1:0] total;
   byte_sel_t [   BeatOut-1:0] first;
@@ -27,12 +28,13 @@ module mtc_decomp_select
   for (genvar k = 0; k < BeatOut; k++) begin : g_first
     localparam logic [BeatCountW-1:0] Position = BeatCountW'(k);
 
-    logic [1:0] owner;
+    logic [OwnerW-1:0] owner;
 
     always_comb begin
-      owner = 2'd2;
-      if (Position < span_i[1].stop) owner = 2'd1;
-      if (Position < span_i[0].stop) owner = 2'd0;
+      owner = OwnerW'(BeatSeqs - 1);
+      for (int s = BeatSeqs - 2; s >= 0; s--) begin
+        if (Position < span_i[s].stop) owner = OwnerW'(s);
+      end
 
       if (Position < span_i[owner].match_start) begin
         first[k].src   = FromLit;
@@ -77,6 +79,6 @@ module mtc_decomp_select
   end
   `MTC_ASSERT(
       SpansInOrder,
-      valid_i |-> (span_i[0].stop <= span_i[1].stop) && (span_i[1].stop <= span_i[2].stop) && (total <= BeatCountW'(BeatOut)),
+      valid_i |-> (span_i[0].stop <= span_i[1].stop) && (span_i[1].stop <= span_i[2].stop) && (span_i[2].stop <= span_i[3].stop) && (total <= BeatCountW'(BeatOut)),
       clk_i, rst_ni)
 endmodule
