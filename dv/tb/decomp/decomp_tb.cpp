@@ -1,9 +1,10 @@
-// Decompressor testbench: directed, corpus, latency and fuzz runs on mtc_decomp
+// Decompressor testbench: directed, corpus, latency, worst-case and fuzz runs on mtc_decomp
 #include <lz4.h>
 #include <sys/wait.h>
 #include <unistd.h>
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <cstring>
 #include <deque>
@@ -1334,6 +1335,107 @@ int run_latency(uint64_t seed, const std::vector<Page>& pages) {
   return report(bench, "decomp latency");
 }
 
+// Sequences of an LZ4 block, one per token
+unsigned block_sequences(const std::vector<uint8_t>& block) {
+  size_t at = 0;
+  unsigned sequences = 0;
+  auto skip_length = [&](unsigned nibble) {
+    size_t total = nibble;
+    if (nibble == 15) {
+      while (at < block.size()) {
+        uint8_t more = block[at++];
+        total += more;
+        if (more != 255) break;
+      }
+    }
+    return total;
+  };
+  while (at < block.size()) {
+    uint8_t token = block[at++];
+    sequences++;
+    at += skip_length(token >> 4);
+    if (at >= block.size()) break;
+    at += 2;
+    skip_length(token & 15);
+  }
+  return sequences;
+}
+
+// The latency run on the distinct ELF pages whose LZ4_compress_default blocks
+// hold the most sequences, each alone, line 63 forwarded
+int run_latency_dense(uint64_t seed, size_t elf_pages, size_t count) {
+  CorpusOptions options;
+  options.elf_pages = elf_pages;
+  options.python_pages = 0;
+  options.zero_pages = options.random_pages = options.repeat_pages = 0;
+  std::vector<Page> pages;
+  try {
+    pages = build_corpus(options);
+  } catch (const std::exception& error) {
+    std::printf("FAIL %s\n", error.what());
+    return 2;
+  }
+  StreamFactory factory(pages);
+  SplitMix64 rng(seed);
+  Bench bench(seed, false);
+
+  struct Ranked {
+    size_t page;
+    unsigned sequences;
+  };
+  std::vector<Ranked> ranked;
+  std::set<std::array<uint8_t, 4096>> seen;
+  for (size_t page = 0; page < pages.size(); ++page) {
+    if (!seen.insert(pages[page].bytes).second) continue;
+    const std::vector<uint8_t>& stream = factory.compressed(page, 0);
+    if (stream.empty()) continue;
+    ranked.push_back(Ranked{page, block_sequences(stream)});
+  }
+  std::sort(ranked.begin(), ranked.end(), [&](const Ranked& a, const Ranked& b) {
+    return a.sequences != b.sequences ? a.sequences > b.sequences : pages[a.page].source < pages[b.page].source;
+  });
+  if (ranked.size() < count) {
+    std::printf("FAIL only %zu compressible ELF pages\n", ranked.size());
+    return 1;
+  }
+  ranked.resize(count);
+
+  std::map<std::string, unsigned> sequences_of;
+  for (const Ranked& entry : ranked) {
+    const Page& page = pages[entry.page];
+    sequences_of[page.source] = entry.sequences;
+    Job job = make_job(page.source, factory.compressed(entry.page, 0), rng);
+    job.policy = Policy{};
+    job.policy.solo = true;
+    job.forward = true;
+    job.tag = 1;
+    job.first = 63;
+    job.last = 63;
+    bench.submit(job);
+  }
+  bench.drain();
+
+  std::vector<uint64_t> to_line, to_fwd;
+  for (const Job& job : bench.finished()) {
+    if (!job.done || job.done_code != ErrNone) continue;
+    uint64_t line = job.last_line_cycle - job.first_beat_cycle + 1;
+    uint64_t fwd = job.last_fwd_cycle - job.first_beat_cycle + 1;
+    to_line.push_back(line);
+    to_fwd.push_back(fwd);
+    std::printf("dense page %u sequences, %d bytes: first beat to last line %llu, to line 63 forwarded %llu\n",
+                sequences_of[job.name], job.length, (unsigned long long)line, (unsigned long long)fwd);
+  }
+  if (!to_line.empty()) {
+    std::printf("decode latency, the %zu densest ELF pages of %zu, first beat to last line: max %llu, median %llu; "
+                "to line 63 forwarded: max %llu, median %llu\n",
+                count, elf_pages, (unsigned long long)*std::max_element(to_line.begin(), to_line.end()),
+                (unsigned long long)median(to_line),
+                (unsigned long long)*std::max_element(to_fwd.begin(), to_fwd.end()),
+                (unsigned long long)median(to_fwd));
+  }
+  return report(bench, "decomp latency dense");
+}
+
 // The slowest legal streams per output byte: a one-byte literal, then
 // zero-literal four-byte matches at offset 1 or at offsets 1 to 15, and the
 // last literals
@@ -1565,6 +1667,7 @@ int main(int argc, char** argv) {
   uint64_t seed = 1, first = 0, count = 2000;
   int shards = 1, levels = 4, print_limit = 100, hex_limit = 2;
   bool list_files = true;
+  size_t elf_pages = 1024, dense_count = 16;
   for (int i = 1; i < argc; ++i) {
     std::string arg = argv[i];
     auto value = [&]() { return i + 1 < argc ? std::string(argv[++i]) : std::string(); };
@@ -1577,8 +1680,12 @@ int main(int argc, char** argv) {
     else if (arg == "--print") print_limit = std::stoi(value());
     else if (arg == "--hex") hex_limit = std::stoi(value());
     else if (arg == "--no-files") list_files = false;
+    else if (arg == "--elf-pages") elf_pages = std::stoull(value());
+    else if (arg == "--dense") dense_count = std::stoull(value());
   }
   if (shards <= 0) shards = int(sysconf(_SC_NPROCESSORS_ONLN));
+
+  if (mode == "latency_dense") return run_latency_dense(seed, elf_pages, dense_count);
 
   std::vector<Page> pages;
   try {
