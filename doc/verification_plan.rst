@@ -116,7 +116,7 @@ merged coverage data and lists every bin that no test hit.
      - top, meta
    * - every decoder error code, offsets 1 to 15 crossing a 16-byte beat, overlapping copies at offset 1
      - decomp
-   * - three sequences merged into one beat, each copying bytes produced earlier in that beat
+   * - four sequences merged into one beat, each copying bytes produced earlier in that beat or reading the page buffer
      - decomp
    * - far SLVERR on the last beat of a stream, far bit flips
      - decomp, top

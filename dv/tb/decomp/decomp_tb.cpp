@@ -872,8 +872,10 @@ std::vector<Directed> directed_cases(StreamFactory& factory, SplitMix64& rng) {
   for (int first = 1; first <= 15; first += 2) {
     add("offsets from " + std::to_string(first) + " across 16-byte beats", short_offset_stream(rng, first), {});
   }
-  for (int variant = 0; variant < 3; ++variant) {
-    // About 1,000 short sequences, the slowest legal streams per output byte
+  for (int variant = 0; variant < 4; ++variant) {
+    // About 1,000 short sequences, the slowest legal streams per output byte.
+    // The last variant alternates in-beat and far sources, so every port of a
+    // four-sequence beat reads the page buffer or the beat itself in turn.
     std::vector<Sequence> sequences;
     Sequence first = literal_prefix(16);
     first.offset = 8;
@@ -884,6 +886,9 @@ std::vector<Directed> directed_cases(StreamFactory& factory, SplitMix64& rng) {
     while (op + literals + 4 <= kPageBytes - 12) {
       Sequence sequence = literal_prefix(literals);
       sequence.offset = variant == 1 ? 1 + rng.below(15) : 1 + rng.below(uint32_t(std::min(op, 4000)));
+      if (variant == 3) {
+        sequence.offset = sequences.size() % 2 ? 1 + rng.below(15) : 16 + rng.below(uint32_t(std::min(op, 4000) - 15));
+      }
       sequence.match = 4;
       sequences.push_back(sequence);
       op += literals + 4;
@@ -891,7 +896,8 @@ std::vector<Directed> directed_cases(StreamFactory& factory, SplitMix64& rng) {
     Sequence last = literal_prefix(kPageBytes - op);
     sequences.push_back(last);
     static const char* const names[] = {"four-byte matches throughout", "four-byte matches at offsets 1 to 15",
-                                        "one literal and a four-byte match throughout"};
+                                        "one literal and a four-byte match throughout",
+                                        "four-byte matches, short and far offsets in turn"};
     add(names[variant], encode_sequences(sequences), {});
 
     // The same slow stream with a fault in its last match
