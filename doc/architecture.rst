@@ -306,20 +306,19 @@ plans a beat only when both 32-byte words of its literal window have arrived,
 or the whole stream has. Every check of the literal run (page end, stored
 length and end rules) is made before the literals are sent.
 
-The first three queue entries are also held in a head window of flops,
+The first four queue entries are also held in a head window of flops,
 which the executor plans from. The window is rebuilt every cycle from the
 entries behind the ones popped, taken from the queue storage or straight
 from the sequences being pushed, so a sequence reaches the executor in the
 cycle after its push, as it would without the window. Only the pop count
-arrives late, and it drives a four-way select in front of the window flops.
+arrives late, and it drives a five-way select in front of the window flops.
 
 The executor turns sequences into 16-byte output beats in three stages:
 
 1. Plan. The current sequence fills the beat, and while each one ends inside
-   the beat, up to two more from the queue head take the rest. Merged
-   literals must lie in the 64-byte literal window of the beat. Each
+   the beat, up to three more from the queue head take the rest. Each
    sequence's share is registered as a span (literal range, match range and
-   offset capped at 16).
+   offset capped at 16) with the page position its match reads from.
 2. Select. The literal window and one page-buffer read per sequence are
    issued, and each byte is named as a literal, a byte of its sequence's
    read port or an earlier byte of the same beat. Four rounds of pointer
@@ -328,13 +327,60 @@ The executor turns sequences into 16-byte output beats in three stages:
 3. Assemble. The bytes are gathered from the literal data and the ports into
    the 128-byte history, and whole words go on into the page buffer.
 
-For example, take a beat whose current sequence has two literals and a
-four-byte match at offset 1, followed by two zero-literal four-byte matches
-at offset 1. The select stage first names bytes 2 to 13 as copies of the
-byte before them, and after pointer jumping all of them select literal
-byte 1. Without the
-select stage a merged match could only copy bytes from before the beat, so
-such streams ran at one sequence a cycle.
+Planner
+~~~~~~~
+
+The plan stage is the one loop of the executor, because each beat starts
+where the last one stopped, so it has to close in one cycle. The current
+sequence sits in registers (literal pointer, literals left, offset, match
+bytes left and ``op_q``). It takes up to 16 of its literals and then as many
+match bytes as still fit. If it finishes inside the beat, the first queued
+sequence starts at the next byte, and so on for up to three queued
+sequences, so a beat carries parts of at most four sequences. A merged
+sequence takes its literals only from the 64-byte literal window of the
+beat (the two stream words from the current literal pointer on), and its
+match only once all its literals are in.
+
+A merged sequence can start at any of the 17 positions from 0 to 16. We
+work out its share for every start position in parallel, straight from the
+head window flops: literal and match counts, stop position, finish flag,
+the page position its match reads from and what is left of it if it does
+not finish. The stop position of one sequence then picks the option of the
+next. A beat is therefore three 17-way selects deep, with no adder behind
+the first one. The first merged sequence that does not finish becomes the
+current sequence with its remainder, and the ones before it are popped.
+When all three finish, the fourth queue entry becomes current, so the queue
+pops up to four entries a cycle.
+
+Each of the four sequences has its own read port into the page buffer, so
+the buffer is kept in four copies of even and odd banks (16 macros), and
+every word is written to all of them. A match whose source lies in the beat
+itself needs no port, as the select stage resolves it.
+
+For example, a beat may start with three match bytes left of the current
+sequence (offset 700). The queue head then holds one literal and a
+four-byte match at offset 12, a four-byte match at offset 1, and two
+literals and a six-byte match at offset 300. The beat takes bytes 0 to 2
+from port A, the literal at byte 3, bytes 4 to 7 from port B, bytes 8 to 11
+as copies of bytes 7 to 10, literals at bytes 12 and 13 and two match bytes
+from port D. The last sequence stays current with four match bytes left,
+and three entries are popped.
+
+The fourth sequence pays on dense code pages, where most sequences carry a
+few literals and a short match. On the 16 densest ELF pages of
+``decomp_latency_dense`` the last line now comes at most 270 cycles after the
+first stream beat, against 290 with three sequences a beat (``make test``).
+The parser still pushes at most three sequences a cycle, which bounds the
+streams of four-byte matches only (see the decoder worst case in the known
+issues).
+
+Merged matches often copy from the beat itself. Take a beat whose current
+sequence has two literals and a four-byte match at offset 1, followed by two
+zero-literal four-byte matches at offset 1. The select stage first names
+bytes 2 to 13 as copies of the byte before them, and after pointer jumping
+all of them select literal byte 1. Without the select stage a merged match
+could only copy bytes from before the beat, so such streams ran at one
+sequence a cycle.
 
 A beat never starts more than 112 bytes past the oldest line not yet sent,
 so the history always holds every byte a later beat reads from the flops.

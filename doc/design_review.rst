@@ -273,3 +273,15 @@ stalls, so its beat counts are lower bounds.
        registers are unchanged.
      - ``top_bw_cap_change`` (new), register writes under traffic,
        ``migrate_unit_s1`` and ``migrate_unit_s2`` (depth clamp)
+   * - R3-7
+     - Pending review. The fix of R3-1 was built after this review: the
+       executor plans up to four sequences a beat, the queue's head window
+       holds four entries and pops up to four a cycle while the parser
+       pushes up to three, and the page buffer has a fourth copy for the
+       fourth read port. It has not yet been reviewed in the same way, so
+       no failing case against it has been worked through.
+     - open
+     - An independent review of the plan loop, of a pop of four entries in
+       the cycle of a three-sequence push, and of the fourth port's reads.
+     - ``top_perf_far_latency_dense``, ``decomp_latency_dense`` (new),
+       ``decomp_directed`` (short and far offsets in turn, new)

@@ -19,14 +19,6 @@ Missed targets
      - A read served from the decompress buffer with no free frame took at
        most 598 cycles (``make test``, ``top_perf_far_latency``). No target
        is set for it.
-   * - Far-page latency on dense pages (``top_perf_far_latency_dense``)
-     - The last line of the densest ELF pages (520 to 725 sequences) returns
-       its first beat 429 cycles after AR with a metadata miss, against 420
-       (``make test``). Over the ordinary corpus pages the maximum is 413 to
-       414 (``top_perf_far_latency``). This is the second design of the
-       decoder measured against the target (the first reached 437 on the
-       ordinary pages). Planning four sequences a beat, as the design review
-       proposes, has not been built.
    * - Cover points
      - ``make coverage`` reaches 98.6% of the RTL's lines and 98.2% of its
        branches over the whole test list, above the 90% target, with no
@@ -73,15 +65,6 @@ Failing tests
        ``JOB_TIMEOUT`` and all data is correct. The page time seen at the
        ports, from the first frame line to the stream's first far AWVALID, is
        596 cycles median and 641 at most.
-   * - ``top_perf_far_latency_dense``
-     - The 16 distinct ELF pages with the most sequences among 1,024 (520 to
-       725 sequences, 2,119 to 3,238 stream bytes, against a median of 286
-       sequences) are read at line 63 with 60 cycles of near and far latency.
-       With a metadata miss the first beat comes 429 cycles after AR (page
-       516, median 409) against 420. The slowest read spends 66 cycles to the
-       fill, 8 to the far AR, 61 to the first far beat, 292 from there to the
-       frame write of line 63 and 2 to R (design review row R3-1). With a hit
-       the worst is 362.
    * - ``comp_synthetic_rate``
      - Literals are packed only once the match that ends their run has been
        found, at 16 bytes a cycle, so a long literal run that ends late in
@@ -182,26 +165,27 @@ Open weaknesses
        per read to one per failed line.
    * - Far-page latency margin
      - The last line of an ``LZ4_compress_default`` page returns its first
-       beat at most 414 cycles after AR with a metadata miss (median 409)
-       and 344 with a hit, against 420. The miss spends 66 cycles to the
-       fill, 8 to the far AR, 61 to the first far beat, up to 277 decoding
-       and 2 to R (``make test``, ``top_perf_far_latency``). The same test
-       run with 23 pages of each class instead of 16 (``+pages=23``) reaches
-       416, so the margin is a few cycles. The decoder needs 256 cycles at 16
-       bytes a cycle, and took at most 275 from the first beat to the last
-       line over 509 corpus pages (``decomp_latency``). The corpus is read
-       from the files of the build host, so these maxima move by a cycle or
-       two with its file set. The timing changes to the parser and the
-       sequence queue add no cycle, and the decoder bench reports the same
-       latencies with and without them.
+       beat at most 408 cycles after AR with a metadata miss (median 406)
+       and 341 with a hit, against 420 (``make test``,
+       ``top_perf_far_latency``). On the 16 densest ELF pages (520 to 725
+       sequences) the miss takes at most 409 cycles and the hit 342
+       (``top_perf_far_latency_dense``). The slowest miss spends 66 cycles to
+       the fill, 8 to the far AR, 61 to the first far beat, 272 from there to
+       the frame write of line 63 and 2 to R, so the margin is 11 cycles. The
+       decoder needs 256 cycles at 16 bytes a cycle and took at most 270
+       from the first beat to the last line, over 509 corpus pages
+       (``decomp_latency``) and over the 16 densest pages
+       (``decomp_latency_dense``). The corpus is read from the files of the
+       build host, so these maxima move by a cycle or two with its file set.
    * - Decoder worst case
      - The slowest legal streams (zero-literal four-byte matches at offsets
-       1 to 15, and at offset 1 throughout) end 355 cycles after their first
+       1 to 15, and at offset 1 throughout) end 356 cycles after their first
        beat in the decoder bench, within the 990 cycles the decoder keeps of
-       the 1,200-cycle bound (``make test``, ``decomp_worst``). Read at the
-       top level with a metadata miss at 60 cycles of near and far latency,
-       the last line of either stream returns 490 cycles after AR
-       (``top_worst_streams``).
+       the 1,200-cycle bound (``make test``, ``decomp_worst``). The parser's
+       three sequences a cycle set that pace, and the executor's fourth
+       sequence does not help it. Read at the top level with a metadata miss
+       at 60 cycles of near and far latency, the last line of either stream
+       returns 491 cycles after AR (``top_worst_streams``).
    * - Decoder timing
      - The decoder was synthesized with the stock flow and its netlist timed
        register to register with OpenSTA at the ASAP7 RVT slow corner before
@@ -265,9 +249,11 @@ Open weaknesses
        the scan.
    * - Review of the latest changes
      - The metadata flags in a register file with their stage 0 bypass, the
-       decoder start withdraw on preemption, and the cap's reservation at the
-       sweep with frame writes in the near-port round robin came after the
-       last independent review and have not been reviewed in the same way.
+       decoder start withdraw on preemption, the cap's reservation at the
+       sweep with frame writes in the near-port round robin, and the decoder
+       planner with four sequences a beat (design review row R3-7) came
+       after the last independent review and have not been reviewed in the
+       same way.
    * - Repeated tracker code
      - The read and write trackers declare the same staging struct and decode
        their bursts the same way (``mtc_host_read.sv`` and
