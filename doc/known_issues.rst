@@ -78,7 +78,7 @@ Failing timing paths
 
 Setup slack at the slow corner before placement, 2,500 ps, from ``make
 synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget. The
-decoder's paths are under decoder timing in the open weaknesses.
+decoder has no failing path (see decoder timing in the open weaknesses).
 
 .. list-table::
    :header-rows: 1
@@ -187,22 +187,15 @@ Open weaknesses
        at 60 cycles of near and far latency, the last line of either stream
        returns 491 cycles after AR (``top_worst_streams``).
    * - Decoder timing
-     - The decoder was synthesized with the stock flow and its netlist timed
-       register to register with OpenSTA at the ASAP7 RVT slow corner before
-       placement, at 2,500 ps with an ideal clock. With the sequence queue's
-       head window in flops, every such path of the decoder passes (``make
-       synth MTC_UNIT=mtc_decomp``, 168,795 cells). The executor's plan stage,
-       which missed by 384 ps through the queue's read-pointer mux, has 381 ps
-       of slack, and the worst path left is the stream CRC at 351 ps. That
-       run still had the parser without its length register, so the target's
-       own report failed 203 endpoints on paths from the ``setup_i`` port
-       (40% of the period as input delay) through the stored length into the
-       parser, by up to 535 ps. The parser with the length register and the
-       rotated window (``make synth MTC_UNIT=mtc_decomp_parser``) passes every
-       register-to-register path with 522 ps of slack, and its report fails
-       only ``ip_q`` to the ``read_o`` port, by 87 ps under the unit's port
-       delay. In the decoder that output feeds the stream buffer's read. The
-       whole decoder has not yet been timed with this parser.
+     - The decoder with four sequences a beat meets 2,500 ps at the ASAP7
+       RVT slow corner before placement, with 390 ps to spare and no failing
+       endpoint, ports included (``make synth MTC_UNIT=mtc_decomp``, 190,499
+       cells). The worst path is the stream CRC fold. The executor's plan
+       loop into the queue's head window has 442 ps. The setup and start
+       ports no longer reach the executor, and the parser's read of the
+       stream buffer has at least 749 ps. These figures are before placement
+       with an ideal clock, so the margin still has to carry the wires and
+       buffers of the layout.
    * - Bandwidth cap check
      - ``top_bw_cap_change`` checks the bucket of the migration engine section
        at every refill phase, but with a refill that never lowers the level

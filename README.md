@@ -145,16 +145,14 @@ models are in `syn/macros.v`.
 | `mtc_migrate` | 63,968 | 9,110 | none | +313 | 0 | 161 s |
 | `mtc_comp` | 125,377 | 32,161 | 64 `fakeregfile_128x64` | -151 | 103 | 682 s |
 | `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
-| `mtc_decomp` | 168,795 | not read | 28 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | -535 | 203 | about 43 min wall |
+| `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
 | `mtc_host` | not finished | | | | | |
 | `mtc_meta` | not finished | | | | | over an hour |
 | `mtc_top` | not finished | | | | | stopped at 3 hours |
 
-Figures are from `make synth MTC_UNIT=...`. The decoder row is from a run
-with the sequence queue's head window but before the parser registered its
-stored length. Its failing paths all start at the `setup_i` port, and every
-register-to-register path of that run passes. Most of the
-time is spent in technology mapping. That of `mtc_meta` did not finish within
+Figures are from `make synth MTC_UNIT=...`. The decoder row is from the
+decoder with four sequences a beat, and its worst path is the stream CRC
+fold. Most of the time is spent in technology mapping. That of `mtc_meta` did not finish within
 an hour while its cache flags were 19,456 flops. Its referenced,
 incompressible and PLRU bits now sit in a register file, and valid and dirty
 stay in 8,192 flops, but the unit's mapping still had not finished after an
