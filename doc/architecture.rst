@@ -358,7 +358,7 @@ every word is written to all of them. A match whose source lies in the beat
 itself needs no port, as the select stage resolves it.
 
 For example, a beat may start with three match bytes left of the current
-sequence (offset 700). The queue head then holds one literal and a
+sequence, at offset 700. The queue head then holds one literal and a
 four-byte match at offset 12, a four-byte match at offset 1, and two
 literals and a six-byte match at offset 300. The beat takes bytes 0 to 2
 from port A, the literal at byte 3, bytes 4 to 7 from port B, bytes 8 to 11
@@ -367,9 +367,10 @@ from port D. The last sequence stays current with four match bytes left,
 and three entries are popped.
 
 The fourth sequence pays on dense code pages, where most sequences carry a
-few literals and a short match. On the 16 densest ELF pages of
-``decomp_latency_dense`` the last line now comes at most 270 cycles after the
-first stream beat, against 290 with three sequences a beat (``make test``).
+few literals and a short match. On the 16 densest ELF pages the last line
+comes at most 270 cycles after the first stream beat (``make test``,
+``decomp_latency_dense``). The same run on the decoder with three sequences
+a beat measured 290.
 The parser still pushes at most three sequences a cycle, which bounds the
 streams of four-byte matches only (see the decoder worst case in the known
 issues).
