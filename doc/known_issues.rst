@@ -300,5 +300,12 @@ Not run
        block. Unit runs of ``mtc_meta``
        (still in mapping after an hour, also with its flags in a register
        file) and ``mtc_host`` did not finish either.
+   * - ``make coverage`` and ``make mutants`` on the four-sequence decoder
+     - The coverage and mutant figures in the README are from the decoder
+       with three sequences a beat. Neither target has been run since. Three
+       mutant rows of the decoder name lines that have moved with their text
+       unchanged (the literal count of a merged share and the beat select
+       check in the executor, the window compare of the parser's fetch), so
+       the table needs their new line numbers before the next run.
    * - Gate-level simulation (``make gates``)
      - Not run, because no netlist of the whole block exists.
