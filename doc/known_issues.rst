@@ -193,9 +193,13 @@ Open weaknesses
        cells). The worst path is the stream CRC fold. The executor's plan
        loop into the queue's head window has 442 ps. The setup and start
        ports no longer reach the executor, and the parser's read of the
-       stream buffer has at least 749 ps. These figures are before placement
-       with an ideal clock, so the margin still has to carry the wires and
-       buffers of the layout.
+       stream buffer has at least 749 ps. The parser alone (``make synth
+       MTC_UNIT=mtc_decomp_parser``, 28,809 cells) has no failing endpoint
+       either. Its fetch compares now read their own copy of the read word,
+       and its closest path is ``arrived_i`` to ``read_o``, port to port,
+       with 37.5 ps under the two port budgets. These figures are before
+       placement with an ideal clock, so the margin still has to carry the
+       wires and buffers of the layout.
    * - Bandwidth cap check
      - ``top_bw_cap_change`` checks the bucket of the migration engine section
        at every refill phase, but with a refill that never lowers the level
