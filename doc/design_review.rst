@@ -280,7 +280,7 @@ stalls, so its beat counts are lower bounds.
        pushes up to three, and the page buffer has a fourth copy for the
        fourth read port. It has not yet been reviewed in the same way, so
        no failing case against it has been worked through.
-     - open
+     - pending
      - An independent review of the plan loop, of a pop of four entries in
        the cycle of a three-sequence push, and of the fourth port's reads.
      - ``top_perf_far_latency_dense``, ``decomp_latency_dense`` (new),
