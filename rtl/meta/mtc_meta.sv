@@ -79,6 +79,7 @@ module mtc_meta
   logic                         walker_busy;
   logic                         block_all;
   logic                         clear;
+  logic                         scan_read;
   logic         [     SetW-1:0] scan_set;
   logic         [CacheWays-1:0] scan_dirty;
   logic                         pipe_empty;
@@ -147,6 +148,7 @@ module mtc_meta
       .block_all_i           (block_all),
       .clear_i               (clear),
       .failed_block_i        (s1_block_hit),
+      .scan_read_i           (scan_read),
       .scan_set_i            (scan_set),
       .scan_dirty_o          (scan_dirty),
       .empty_o               (pipe_empty),
@@ -267,6 +269,7 @@ module mtc_meta
       .start_flush_i  (start_flush),
       .start_init_i   (start_init),
       .start_tag_i    (start_tag),
+      .scan_read_o    (scan_read),
       .scan_set_o     (scan_set),
       .scan_dirty_i   (scan_dirty),
       .walk_valid_o   (walk_valid),

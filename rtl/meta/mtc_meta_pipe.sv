@@ -76,6 +76,7 @@ module mtc_meta_pipe
     input  logic                 block_all_i,
     input  logic                 clear_i,
     input  logic                 failed_block_i,
+    input  logic                 scan_read_i,
     input  logic [     SetW-1:0] scan_set_i,
     output logic [CacheWays-1:0] scan_dirty_o,
     output logic                 empty_o,
@@ -220,6 +221,7 @@ module mtc_meta_pipe
       .write_row_i  (ram_row),
       .busy_o       (store_busy),
       .clear_i      (clear_i),
+      .scan_read_i  (scan_read_i),
       .scan_set_i   (scan_set_i),
       .scan_dirty_o (scan_dirty_o)
   );

@@ -13,6 +13,8 @@ package mtc_meta_pkg;
   localparam int unsigned PlruW = CacheWays - 1;
   localparam int unsigned InitBursts = 8;
   localparam int unsigned TableLineW = PageW - 2;
+  localparam int unsigned FlagSetsPerWord = 8;
+  localparam int unsigned FlagSlotW = $clog2(FlagSetsPerWord);
 
   // Near tag layout: kind in bits 5:4, index below
   localparam logic [1:0] NearKindFill = 2'd0;

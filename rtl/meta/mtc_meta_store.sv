@@ -27,6 +27,7 @@ module mtc_meta_store
     output logic                busy_o,
 
     input  logic                 clear_i,
+    input  logic                 scan_read_i,
     input  logic [     SetW-1:0] scan_set_i,
     output logic [CacheWays-1:0] scan_dirty_o
 );
@@ -89,98 +90,183 @@ module mtc_meta_store
         ? write_row_q : ram_row[way];
   end
 
-  // Flags. Valid and dirty stay in flops for the single-cycle clear and the
-  // scan port. Referenced, incompressible and PLRU live in a register file
-  // read in stage 0, so they arrive with the stage 1 set.
+  // Flags. Every flag of a set sits in a masked register file that holds
+  // eight sets a word, read in stage 0 so the flags arrive with the stage 1
+  // set. A copy of valid and dirty, written alongside, gives the flush scan
+  // its own read port.
   typedef struct packed {
+    logic [CacheWays-1:0] valid;
+    logic [CacheWays-1:0] dirty;
     logic [CacheWays-1:0] referenced;
     logic [CacheWays-1:0] incompressible;
     logic [PlruW-1:0]     plru;
   } set_bits_t;
 
-  localparam int unsigned SetBitsW = $bits(set_bits_t);
+  typedef struct packed {
+    logic [CacheWays-1:0] valid;
+    logic [CacheWays-1:0] dirty;
+  } scan_bits_t;
 
-  logic [CacheSets-1:0][CacheWays-1:0] valid_q;
-  logic [CacheSets-1:0][CacheWays-1:0] dirty_q;
-  logic [CacheWays-1:0]                valid;
-  logic [CacheWays-1:0]                dirty;
+  localparam int unsigned SetBitsW = $bits(set_bits_t);
+  localparam int unsigned ScanBitsW = $bits(scan_bits_t);
+  localparam int unsigned SetsPerWord = FlagSetsPerWord;
+  localparam int unsigned SlotW = FlagSlotW;
+  localparam int unsigned FlagWords = CacheSets / SetsPerWord;
+  localparam int unsigned FlagWordW = $clog2(FlagWords);
+
+  // Words written since the last clear
+  logic [FlagWords-1:0] word_written_q;
+  logic [FlagWordW-1:0] write_word;
+  logic [    SlotW-1:0] write_slot;
+  logic                 write_fresh;
+
+  assign write_word  = set_i[SetW-1:SlotW];
+  assign write_slot  = set_i[SlotW-1:0];
+  assign write_fresh = !word_written_q[write_word];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      dirty_q <= '0;
+      word_written_q <= '0;
     end else if (clear_i) begin
-      valid_q <= '0;
-      dirty_q <= '0;
+      word_written_q <= '0;
     end else if (flags_write_i) begin
-      for (int way = 0; way < CacheWays; way++) begin
-        valid_q[set_i][way] <= flags_i[way].valid;
-        dirty_q[set_i][way] <= flags_i[way].dirty;
-      end
+      word_written_q[write_word] <= 1'b1;
     end
   end
 
-  assign valid        = valid_q[set_i];
-  assign dirty        = dirty_q[set_i];
-  assign scan_dirty_o = valid_q[scan_set_i] & dirty_q[scan_set_i];
-
-  // Set bits RAM
-  set_bits_t write_bits;
-  set_bits_t ram_bits;
-  set_bits_t bypass_bits_q;
-  logic      bypass_q;
-  set_bits_t bits;
+  // Write data and masks
+  set_bits_t                                   write_bits;
+  scan_bits_t                                  write_scan;
+  logic       [SetsPerWord-1:0][ SetBitsW-1:0] bits_data;
+  logic       [SetsPerWord-1:0][ SetBitsW-1:0] bits_mask;
+  logic       [SetsPerWord-1:0][ScanBitsW-1:0] scan_data;
+  logic       [SetsPerWord-1:0][ScanBitsW-1:0] scan_mask;
+  logic                                        bits_write;
 
   always_comb begin
     for (int way = 0; way < CacheWays; way++) begin
+      write_bits.valid[way]          = flags_i[way].valid;
+      write_bits.dirty[way]          = flags_i[way].dirty;
       write_bits.referenced[way]     = flags_i[way].referenced;
       write_bits.incompressible[way] = flags_i[way].incompressible;
     end
-    write_bits.plru = plru_i;
+    write_bits.plru  = plru_i;
+    write_scan.valid = write_bits.valid;
+    write_scan.dirty = write_bits.dirty;
   end
 
-  mtc_ram_1r1w #(
-      .Width(SetBitsW),
-      .Depth(CacheSets)
+  // The first write of a word after a clear writes all of it, with the other
+  // seven sets empty, so a clear only has to reset word_written_q.
+  for (genvar slot = 0; slot < SetsPerWord; slot++) begin : g_slot
+    logic selected;
+
+    assign selected        = (write_slot == SlotW'(slot));
+    assign bits_data[slot] = selected ? write_bits : '0;
+    assign scan_data[slot] = selected ? write_scan : '0;
+    assign bits_mask[slot] = (selected || write_fresh) ? '1 : '0;
+    assign scan_mask[slot] = (selected || write_fresh) ? '1 : '0;
+  end
+
+  assign bits_write = flags_write_i && !clear_i;
+
+  // Stage 0 read
+  logic      [SetsPerWord-1:0][SetBitsW-1:0] ram_word;
+  logic      [      SlotW-1:0]               read_slot_q;
+  logic                                      read_fresh_q;
+  set_bits_t                                 ram_bits;
+
+  mtc_ram_1r1w_mask #(
+      .Width(SetsPerWord * SetBitsW),
+      .Depth(FlagWords)
   ) u_bits (
       .clk_i       (clk_i),
-      .write_i     (flags_write_i),
-      .write_addr_i(set_i),
-      .write_data_i(write_bits),
+      .write_i     (bits_write),
+      .write_addr_i(write_word),
+      .write_data_i(bits_data),
+      .write_mask_i(bits_mask),
       .read_i      (read_i),
-      .read_addr_i (read_set_i),
-      .read_data_o (ram_bits)
+      .read_addr_i (read_set_i[SetW-1:SlotW]),
+      .read_data_o (ram_word)
   );
 
-  // Stage 1 writes the flags while stage 0 reads the next set, and the RAM
-  // returns the old word for that row, so the write is kept and used instead.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bypass_q <= 1'b0;
+      read_fresh_q <= 1'b1;
     end else if (read_i) begin
-      bypass_q <= flags_write_i && (set_i == read_set_i);
+      read_fresh_q <= !word_written_q[read_set_i[SetW-1:SlotW]];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_i && flags_write_i) bypass_bits_q <= write_bits;
+    if (read_i) read_slot_q <= read_set_i[SlotW-1:0];
+  end
+
+  // A word not written since the clear holds stale bits and reads as empty
+  assign ram_bits = read_fresh_q ? '0 : set_bits_t'(ram_word[read_slot_q]);
+
+  // Stage 1 writes the flags while stage 0 reads the next set, and the RAM
+  // returns the old word for that row, so the write is kept and used instead.
+  set_bits_t bypass_bits_q;
+  logic      bypass_q;
+  set_bits_t bits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= 1'b0;
+    end else if (read_i) begin
+      bypass_q <= bits_write && (set_i == read_set_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_i && bits_write) bypass_bits_q <= write_bits;
   end
 
   assign bits = bypass_q ? bypass_bits_q : ram_bits;
 
-  // Rows that were never written read as X from the macros. An empty set
-  // starts its PLRU at zero and the bits of an empty way read as zero, so
-  // nothing downstream sees them.
   for (genvar way = 0; way < CacheWays; way++) begin : g_flags
     assign flags_o[way] = '{
-            valid: valid[way],
-            dirty: dirty[way],
-            referenced: valid[way] && bits.referenced[way],
-            incompressible: valid[way] && bits.incompressible[way]
+            valid: bits.valid[way],
+            dirty: bits.dirty[way],
+            referenced: bits.referenced[way],
+            incompressible: bits.incompressible[way]
         };
   end
 
-  assign plru_o = (valid == '0) ? '0 : bits.plru;
+  assign plru_o = bits.plru;
+
+  // Flush scan copy. The scan holds a word while it steps through its eight
+  // sets, so scan_dirty_o follows scan_set_i within the word last read.
+  logic       [SetsPerWord-1:0][ScanBitsW-1:0] scan_word;
+  logic                                        scan_fresh_q;
+  scan_bits_t                                  scan_bits;
+
+  mtc_ram_1r1w_mask #(
+      .Width(SetsPerWord * ScanBitsW),
+      .Depth(FlagWords)
+  ) u_scan (
+      .clk_i       (clk_i),
+      .write_i     (bits_write),
+      .write_addr_i(write_word),
+      .write_data_i(scan_data),
+      .write_mask_i(scan_mask),
+      .read_i      (scan_read_i),
+      .read_addr_i (scan_set_i[SetW-1:SlotW]),
+      .read_data_o (scan_word)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_fresh_q <= 1'b1;
+    end else if (scan_read_i) begin
+      scan_fresh_q <= !word_written_q[scan_set_i[SetW-1:SlotW]];
+    end
+  end
+
+  assign scan_bits    = scan_fresh_q ? '0 : scan_bits_t'(scan_word[scan_set_i[SlotW-1:0]]);
+  assign scan_dirty_o = scan_bits.valid & scan_bits.dirty;
 
   `MTC_ASSERT(NoReadDuringWrite, !(read_i && write_q), clk_i, rst_ni)
+  `MTC_ASSERT(NoFlagWriteOnClear, !(clear_i && flags_write_i), clk_i, rst_ni)
+  `MTC_ASSERT_INIT(WholeWords, FlagWords * SetsPerWord == CacheSets)
 endmodule

@@ -1,6 +1,7 @@
-// Flush and table initialization sequencer. A flush walks every set and hands
-// each dirty way to the pipeline as a walk operation, then waits for the B of
-// every write-back it caused. An init drains the unit, invalidates the cache
+// Flush and table initialization sequencer. A flush reads the scan copy of the
+// valid and dirty bits a word of eight sets at a time, hands each dirty way to
+// the pipeline as a walk operation, then waits for the B of every write-back
+// it caused. An init drains the unit, invalidates the cache
 // and lock table, and writes the zero table.
 module mtc_meta_walker
   import mtc_pkg::*;
@@ -13,6 +14,7 @@ module mtc_meta_walker
     input logic                start_init_i,
     input logic [MetaTagW-1:0] start_tag_i,
 
+    output logic                 scan_read_o,
     output logic [     SetW-1:0] scan_set_o,
     input  logic [CacheWays-1:0] scan_dirty_i,
     output logic                 walk_valid_o,
@@ -36,8 +38,9 @@ module mtc_meta_walker
 );
   `include "mtc_assert.svh"
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     WalkIdle,
+    WalkFetch,
     WalkScan,
     WalkSettle,
     WalkMark,
@@ -60,6 +63,7 @@ module mtc_meta_walker
     end
   end
 
+  assign scan_read_o  = (state_q == WalkFetch);
   assign scan_set_o   = set_q;
   assign walk_valid_o = (state_q == WalkScan) && (scan_dirty_i != '0);
   assign walk_set_o   = set_q;
@@ -85,12 +89,15 @@ module mtc_meta_walker
           set_q  <= '0;
           last_q <= 1'b0;
           tag_q  <= start_tag_i;
-          if (start_flush_i) state_q <= WalkScan;
+          if (start_flush_i) state_q <= WalkFetch;
           if (start_init_i) state_q <= WalkInitDrain;
         end
 
-        // One set at a time; a set is scanned again after each walk operation
-        // has passed stage 1, so a way is never handed over twice.
+        WalkFetch: state_q <= WalkScan;
+
+        // One set at a time from the word last read. After each walk operation
+        // has passed stage 1 the word is read again, so a way is never handed
+        // over twice.
         WalkScan: begin
           if (walk_valid_o) begin
             if (walk_accept_i) begin
@@ -103,12 +110,13 @@ module mtc_meta_walker
             state_q  <= WalkSettle;
           end else begin
             set_q <= set_q + 1'b1;
+            if (set_q[FlagSlotW-1:0] == '1) state_q <= WalkFetch;
           end
         end
 
         WalkSettle: begin
           settle_q <= settle_q - 1'b1;
-          if (settle_q == 2'd1) state_q <= last_q ? WalkMark : WalkScan;
+          if (settle_q == 2'd1) state_q <= last_q ? WalkMark : WalkFetch;
         end
 
         WalkMark: state_q <= WalkDrain;
