@@ -102,17 +102,31 @@ A requester listens from the cycle it issues. A wake-up that passes while the
 retry answer is still in the pipeline makes it re-issue as soon as the answer
 arrives. Every waiter also re-issues after ``RETRY_BACKSTOP`` cycles.
 
-Stage 0 reads the set from the four way RAMs (tag and entry) and from a 1R1W
-register file that holds the referenced, incompressible and PLRU bits of
-every set. Both arrive together in stage 1. Stage 1 writes those bits back
-in the cycle in which stage 0 may read the same set, and the register file
-returns the old word in that case. The store therefore keeps the written
-word and hands it to the next operation instead. The valid and dirty bits stay in
-flops (8 bits a set), because table init clears them all in one cycle and a
-flush scans them one set a cycle beside the pipeline. A set with no valid way
-reads its PLRU bits as zero, and an invalid way reads its referenced and
-incompressible bits as clear, so nothing depends on a register-file row that
-was never written.
+Stage 0 reads the set from the four way RAMs (tag and entry) and from a
+masked 1R1W register file that holds every flag of the set: valid, dirty,
+referenced and incompressible for each way, and the three PLRU bits. A word
+of the register file holds eight sets (152 bits on three
+``fakeregfile_128x64`` macros). Both reads arrive together in stage 1. Stage
+1 writes the flags back in the cycle in which stage 0 may read the same set,
+and the register file returns the old word in that case. The store therefore
+keeps the written flags and hands them to the next operation instead.
+
+We clear the flags without touching the register file. One flop per word
+records whether the word has been written since the last clear, and a word
+whose flop is clear reads as eight empty sets. The first write of such a
+word writes all of it, with zeros for the other seven sets. A reset or a
+table init therefore still empties the cache in one cycle, and no read ever
+returns a row that was never written.
+
+The flush scan reads a copy of the valid and dirty bits in a second masked
+register file (one ``fakeregfile_128x64``), which is written together with
+the first, so the scan never takes a read from stage 0. The scan reads a
+word and then steps through its eight sets, one a cycle, handing every
+dirty way to the pipeline as a walk operation. After a walk operation has
+passed stage 1 the word is read again. Stage 1 checks the way again before
+it pushes a write-back, so a scan word that is a few cycles old can at most
+cost a walk operation that does nothing. A flush with nothing dirty scans
+the 1,024 sets in 1,152 cycles, and every way it hands over adds four.
 
 The lock table has one entry per job slot. The lookup that finds a page FAR
 (read or write) or ZERO (write) takes a free entry in the same pipeline
