@@ -8,7 +8,6 @@ module fv_meta_lock
   input logic             clk_i,
   input logic             rst_ni,
   input logic             clear_i,
-  input logic [JobW-1:0]  s0_job_i,
   input logic [PageW-1:0] page_i,
   input logic [JobW-1:0]  job_i,
   input logic [Jobs-1:0]  job_slot_free_i,
@@ -20,7 +19,6 @@ module fv_meta_lock
   input logic [PageW-1:0] watch_page_i,
   input logic [JobW-1:0]  watch_job_i
 );
-  logic [SetW-1:0]            s0_job_set;
   logic                       hit;
   logic [JobW-1:0]            hit_job;
   job_kind_e                  hit_kind;
@@ -40,8 +38,6 @@ module fv_meta_lock
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .clear_i          (clear_i),
-    .s0_job_i         (s0_job_i),
-    .s0_job_set_o     (s0_job_set),
     .page_i           (page_i),
     .hit_o            (hit),
     .hit_job_o        (hit_job),

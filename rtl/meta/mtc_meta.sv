@@ -37,6 +37,18 @@ module mtc_meta
   `include "mtc_assert.svh"
   import mtc_meta_pkg::*;
 
+  // Configuration is static while the unit works, so a registered copy costs
+  // nothing and keeps the layout adders off the port timing.
+  mtc_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
   // Pipeline
   logic         [    PageW-1:0] s1_page;
   logic                         mshr_match;
@@ -91,7 +103,7 @@ module mtc_meta
   mtc_meta_pipe u_pipe (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .cfg_i                 (cfg_i),
+      .cfg_i                 (cfg_q),
       .host_req_i            (host_req_i),
       .host_req_ready_o      (host_req_ready_o),
       .host_rsp_o            (host_rsp_o),
@@ -185,7 +197,7 @@ module mtc_meta
   mtc_meta_mshr u_mshr (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .cfg_i            (cfg_i),
+      .cfg_i            (cfg_q),
       .clear_i          (clear),
       .page_i           (s1_page),
       .match_o          (mshr_match),
@@ -229,7 +241,7 @@ module mtc_meta
   mtc_meta_victim u_victim (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .cfg_i               (cfg_i),
+      .cfg_i               (cfg_q),
       .page_i              (s1_page),
       .match_o             (victim_match),
       .match_fields_o      (victim_match_fields),

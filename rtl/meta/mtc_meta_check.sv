@@ -25,9 +25,15 @@ module mtc_meta_check
   localparam int unsigned RegionW = SectorCountW + 3;
   localparam int unsigned OffsetW = SectorW + 1;
 
-  // Class region ends, from static configuration
+  // Class region ends and base residues, from static configuration. Each
+  // takes two registered steps, because the flow maps adders to ripple chains.
+  logic [NumClasses-1:0][RegionW-1:0] region_span_q;
   logic [NumClasses-1:0][RegionW-1:0] region_end_q;
   logic [NumClasses-1:0][SectorW-1:0] region_base;
+  logic [           3:0]              base_mod3_class3_q;
+  logic [           3:0]              base_mod3_class6_q;
+  logic [           3:0]              base_mod5_q;
+  logic [           3:0]              base_mod7_q;
 
   always_comb begin
     region_base[0] = '0;
@@ -38,13 +44,24 @@ module mtc_meta_check
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      region_end_q <= '0;
+      region_span_q      <= '0;
+      region_end_q       <= '0;
+      base_mod3_class3_q <= '0;
+      base_mod3_class6_q <= '0;
+      base_mod5_q        <= '0;
+      base_mod7_q        <= '0;
     end else begin
-      region_end_q[0] <= '0;
+      region_span_q[0] <= '0;
+      region_end_q[0]  <= '0;
       for (int size_class = 1; size_class < NumClasses; size_class++) begin
-        region_end_q[size_class] <= RegionW'(cfg_i.class_sector_base[size_class])
-            + RegionW'(cfg_i.class_slot_count[size_class]) * RegionW'(size_class);
+        region_span_q[size_class] <= RegionW'(cfg_i.class_slot_count[size_class])
+            * RegionW'(size_class);
+        region_end_q[size_class] <= RegionW'(region_base[size_class]) + region_span_q[size_class];
       end
+      base_mod3_class3_q <= residue(region_base[3], 3);
+      base_mod3_class6_q <= residue(region_base[6], 3);
+      base_mod5_q        <= residue(region_base[5], 5);
+      base_mod7_q        <= residue(region_base[7], 7);
     end
   end
 
@@ -89,9 +106,11 @@ module mtc_meta_check
     end
   end
 
-  // A slot of class c starts a whole number of c sectors into the region. The
-  // remainder is found from digit sums (4, 8 and 16 are each 1 more than a
-  // multiple of 3, 7 and 5), so no divider is needed.
+  // A slot of class c starts a whole number of c sectors into the region, so
+  // its sector and the region base have the same residue modulo c. Residues
+  // come from digit sums (4, 8 and 16 are each 1 more than a multiple of 3, 7
+  // and 5), so no divider is needed, and the sector's residue is found
+  // without first subtracting the base.
   function automatic int unsigned digit_sum(input int unsigned value,
                                             input int unsigned digit_bits);
     int unsigned sum;
@@ -102,26 +121,37 @@ module mtc_meta_check
     return sum;
   endfunction
 
-  function automatic logic slot_aligned(input logic [OffsetW-1:0] distance,
-                                        input logic [ClassW-1:0] size_class);
+  function automatic logic [3:0] residue(input logic [SectorW-1:0] sector,
+                                         input int unsigned modulus);
     int unsigned value;
-    int unsigned by3;
-    int unsigned by5;
-    int unsigned by7;
-    value = 32'(distance);
-    by3   = digit_sum(digit_sum(digit_sum(value, 2), 2), 2);
-    by5   = digit_sum(digit_sum(digit_sum(value, 4), 4), 4);
-    by7   = digit_sum(digit_sum(digit_sum(value, 3), 3), 3);
-    case (size_class)
-      3'd2:    return !distance[0];
-      3'd3:    return (by3 == 0) || (by3 == 3);
-      3'd4:    return distance[1:0] == '0;
-      3'd5:    return (by5 == 0) || (by5 == 5) || (by5 == 10) || (by5 == 15);
-      3'd6:    return !distance[0] && ((by3 == 0) || (by3 == 3));
-      3'd7:    return (by7 == 0) || (by7 == 7);
-      default: return 1'b1;
+    int unsigned sum;
+    value = 32'(sector);
+    case (modulus)
+      3:       sum = digit_sum(digit_sum(digit_sum(value, 2), 2), 2);
+      5:       sum = digit_sum(digit_sum(digit_sum(value, 4), 4), 4);
+      default: sum = digit_sum(digit_sum(digit_sum(value, 3), 3), 3);
     endcase
+    if (sum >= 2 * modulus) sum -= 2 * modulus;
+    if (sum >= modulus) sum -= modulus;
+    return 4'(sum);
   endfunction
+
+  logic slot_aligned;
+
+  always_comb begin
+    case (fields_q.size_class)
+      3'd2:    slot_aligned = (fields_q.sector[0] == region_base[2][0]);
+      3'd3:    slot_aligned = (residue(fields_q.sector, 3) == base_mod3_class3_q);
+      3'd4:    slot_aligned = (fields_q.sector[1:0] == region_base[4][1:0]);
+      3'd5:    slot_aligned = (residue(fields_q.sector, 5) == base_mod5_q);
+      3'd6: begin
+        slot_aligned = (fields_q.sector[0] == region_base[6][0]) &&
+            (residue(fields_q.sector, 3) == base_mod3_class6_q);
+      end
+      3'd7:    slot_aligned = (residue(fields_q.sector, 7) == base_mod7_q);
+      default: slot_aligned = 1'b1;
+    endcase
+  end
 
   // Range rules
   logic               out_of_range;
@@ -143,7 +173,7 @@ module mtc_meta_check
         out_of_range |= ({fields_q.length, 3'b0} > {fields_q.size_class, 12'b0});
         out_of_range |= offset[OffsetW-1];
         out_of_range |= (run_end > region_end_q[fields_q.size_class]);
-        out_of_range |= !slot_aligned(offset, fields_q.size_class);
+        out_of_range |= !slot_aligned;
       end
     end
   end

@@ -7,10 +7,6 @@ module mtc_meta_lock
     input logic rst_ni,
     input logic clear_i,
 
-    // stage 0 set of a commit or unlock
-    input  logic [JobW-1:0] s0_job_i,
-    output logic [SetW-1:0] s0_job_set_o,
-
     // page and set of the stage 1 operation
     input  logic      [    PageW-1:0] page_i,
     output logic                      hit_o,
@@ -85,7 +81,6 @@ module mtc_meta_lock
 
   assign hit_kind_o        = kind_q[hit_job_o];
   assign background_full_o = (32'(background_count) >= MaxBackgroundJobs);
-  assign s0_job_set_o      = page_q[s0_job_i][SetW-1:0];
   assign job_valid_o       = valid_q[job_i];
   assign job_page_o        = page_q[job_i];
   assign job_way_o         = way_q[job_i];

@@ -103,7 +103,6 @@ module mtc_meta_pipe
   logic                  inject_walk;
   logic                  ext_fire;
   logic                  release_room;
-  logic      [ SetW-1:0] s0_job_set;
   pipe_op_t              s0_op;
 
   function automatic logic [1:0] next_port(input logic [1:0] port);
@@ -128,24 +127,37 @@ module mtc_meta_pipe
   assign port_valid[PortMig] = mig_req_i.valid;
   assign port_valid[PortCtrl] = ctrl_req_i.valid && ctrl_open;
 
+  // Round robin from rr_q, written out per port so that each grant is a
+  // single level of logic on the valids
+  logic [Ports-1:0] port_grant;
+
   always_comb begin
-    logic [1:0] port;
-    grant       = rr_q;
-    grant_valid = 1'b0;
-    port        = rr_q;
-    for (int step = 0; step < Ports; step++) begin
-      if (!grant_valid && port_valid[port]) begin
-        grant       = port;
-        grant_valid = 1'b1;
+    for (int port = 0; port < Ports; port++) begin
+      port_grant[port] = 1'b0;
+      for (int distance = 0; distance < Ports; distance++) begin
+        logic others_idle;
+        others_idle = 1'b1;
+        for (int step = 1; step <= distance; step++) begin
+          others_idle &= !port_valid[(port+Ports-step)%Ports];
+        end
+        port_grant[port] |= port_valid[port] && others_idle
+            && (rr_q == 2'((port + Ports - distance) % Ports));
       end
-      port = next_port(port);
     end
   end
 
+  always_comb begin
+    grant = '0;
+    for (int port = 0; port < Ports; port++) begin
+      if (port_grant[port]) grant = 2'(port);
+    end
+  end
+
+  assign grant_valid      = (port_grant != '0);
   assign ext_fire         = ext_open && grant_valid;
-  assign host_req_ready_o = ext_open && grant_valid && (grant == PortHost);
-  assign mig_req_ready_o  = ext_open && grant_valid && (grant == PortMig);
-  assign ctrl_req_ready_o = ext_open && grant_valid && (grant == PortCtrl);
+  assign host_req_ready_o = ext_open && port_grant[PortHost];
+  assign mig_req_ready_o  = ext_open && port_grant[PortMig];
+  assign ctrl_req_ready_o = ext_open && port_grant[PortCtrl];
   assign mshr_inject_o    = inject_fill;
   assign walk_accept_o    = inject_walk;
 
@@ -154,6 +166,20 @@ module mtc_meta_pipe
       rr_q <= '0;
     end else if (ext_fire) begin
       rr_q <= next_port(grant);
+    end
+  end
+
+  // Set of each port's request. A commit or unlock names its job, and the
+  // set is that of the locked page.
+  logic [ Jobs-1:0][PageW-1:0] lock_page;
+  logic [Ports-1:0][ SetW-1:0] port_set;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      port_set[port] = port_req[port].page[SetW-1:0];
+      if (port_req[port].op == MetaCommit || port_req[port].op == MetaUnlock) begin
+        port_set[port] = lock_page[port_req[port].commit.job][SetW-1:0];
+      end
     end
   end
 
@@ -172,10 +198,11 @@ module mtc_meta_pipe
     end else begin
       s0_op.kind = PipeRequest;
       s0_op.port = meta_port_e'(grant);
-      s0_op.req  = port_req[grant];
-      s0_op.set  = port_req[grant].page[SetW-1:0];
-      if (port_req[grant].op == MetaCommit || port_req[grant].op == MetaUnlock) begin
-        s0_op.set = s0_job_set;
+      for (int port = 0; port < Ports; port++) begin
+        if (port_grant[port]) begin
+          s0_op.req = s0_op.req | port_req[port];
+          s0_op.set = s0_op.set | port_set[port];
+        end
       end
     end
     s0_op.entry_addr = entry_addr(cfg_i.table_base, s0_op.req.page);
@@ -226,32 +253,29 @@ module mtc_meta_pipe
       .scan_dirty_o (scan_dirty_o)
   );
 
-  logic                                 lock_hit;
-  job_kind_e                            lock_hit_kind;
-  logic      [CacheWays-1:0]            pinned;
-  logic                                 lock_job_valid;
-  logic      [    PageW-1:0]            lock_job_page;
-  logic      [     WayW-1:0]            lock_job_way;
-  logic                                 lock_job_abort;
-  logic                                 lock_free_valid;
-  logic      [     JobW-1:0]            lock_free_job;
-  logic                                 background_full;
-  logic                                 lock_take;
-  logic      [    PageW-1:0]            lock_take_page;
-  logic      [     WayW-1:0]            lock_take_way;
-  job_kind_e                            lock_take_kind;
-  logic                                 lock_abort;
-  logic                                 lock_release;
-  logic      [     Jobs-1:0]            lock_valid;
-  logic      [     Jobs-1:0][PageW-1:0] lock_page;
-  logic      [     Jobs-1:0][ WayW-1:0] lock_way;
+  logic                                lock_hit;
+  job_kind_e                           lock_hit_kind;
+  logic      [CacheWays-1:0]           pinned;
+  logic                                lock_job_valid;
+  logic      [    PageW-1:0]           lock_job_page;
+  logic      [     WayW-1:0]           lock_job_way;
+  logic                                lock_job_abort;
+  logic                                lock_free_valid;
+  logic      [     JobW-1:0]           lock_free_job;
+  logic                                background_full;
+  logic                                lock_take;
+  logic      [    PageW-1:0]           lock_take_page;
+  logic      [     WayW-1:0]           lock_take_way;
+  job_kind_e                           lock_take_kind;
+  logic                                lock_abort;
+  logic                                lock_release;
+  logic      [     Jobs-1:0]           lock_valid;
+  logic      [     Jobs-1:0][WayW-1:0] lock_way;
 
   mtc_meta_lock u_lock (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_i),
-      .s0_job_i         (port_req[grant].commit.job),
-      .s0_job_set_o     (s0_job_set),
       .page_i           (s1_q.req.page),
       .hit_o            (lock_hit),
       .hit_job_o        (),

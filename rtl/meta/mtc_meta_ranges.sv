@@ -53,34 +53,52 @@ module mtc_meta_ranges
     end
   end
 
-  // Merge choice
-  logic [        FailedRanges-1:0][BlockW-1:0] merged_mask;
-  logic                                        free_valid;
-  logic [$clog2(FailedRanges)-1:0]             free_range;
-  logic [$clog2(FailedRanges)-1:0]             merge_range;
+  // Merge choice. The spread of each range is smeared down in log steps, and
+  // the widest merged mask is picked by a tree in which ties keep the lower
+  // range.
+  localparam int unsigned RangeW = $clog2(FailedRanges);
+
+  logic [  FailedRanges-1:0][BlockW-1:0] merged_mask;
+  logic                                  free_valid;
+  logic [        RangeW-1:0]             free_range;
+  logic [        RangeW-1:0]             merge_range;
+  logic [2*FailedRanges-1:1][BlockW-1:0] best_mask;
+  logic [2*FailedRanges-1:1][RangeW-1:0] best_range;
 
   always_comb begin
-    free_valid  = 1'b0;
-    free_range  = '0;
-    merge_range = '0;
+    free_valid = 1'b0;
+    free_range = '0;
     for (int range = FailedRanges - 1; range >= 0; range--) begin
       logic [BlockW-1:0] spread;
       spread = (base_q[range] ^ insert_block_i) & mask_q[range];
-      for (int bit_index = BlockW - 2; bit_index >= 0; bit_index--) begin
-        spread[bit_index] = spread[bit_index] | spread[bit_index+1];
+      for (int shift = 1; shift < BlockW; shift *= 2) begin
+        spread = spread | (spread >> shift);
       end
       merged_mask[range] = mask_q[range] & ~spread;
       if (!valid_q[range]) begin
         free_valid = 1'b1;
-        free_range = ($clog2(FailedRanges))'(range);
-      end
-    end
-    for (int range = 1; range < FailedRanges; range++) begin
-      if (merged_mask[range] > merged_mask[merge_range]) begin
-        merge_range = ($clog2(FailedRanges))'(range);
+        free_range = RangeW'(range);
       end
     end
   end
+
+  always_comb begin
+    for (int range = 0; range < FailedRanges; range++) begin
+      best_mask[FailedRanges+range]  = merged_mask[range];
+      best_range[FailedRanges+range] = RangeW'(range);
+    end
+    for (int node = FailedRanges - 1; node >= 1; node--) begin
+      if (best_mask[2*node+1] > best_mask[2*node]) begin
+        best_mask[node]  = best_mask[2*node+1];
+        best_range[node] = best_range[2*node+1];
+      end else begin
+        best_mask[node]  = best_mask[2*node];
+        best_range[node] = best_range[2*node];
+      end
+    end
+  end
+
+  assign merge_range = best_range[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,5 +119,6 @@ module mtc_meta_ranges
     end
   end
 
+  `MTC_ASSERT_INIT(RangesPowerOfTwo, (1 << RangeW) == FailedRanges)
   `MTC_ASSERT(BaseAligned, (base_q[0] & ~mask_q[0]) == '0 || !valid_q[0], clk_i, rst_ni)
 endmodule

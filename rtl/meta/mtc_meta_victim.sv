@@ -325,28 +325,51 @@ module mtc_meta_victim
   logic               b_error;
   logic               b_final;
 
-  assign b_wb = b_valid_i && (b_i.id[NearTagW-1:NearTagW-2] == NearKindWb);
-  assign b_slot = b_i.id[VictimW-1:0];
-  assign b_error = (b_i.resp == RespSlverr) || (b_i.resp == RespDecerr);
-  assign b_final = b_wb && b_error && (failures_q[b_slot] == AttemptW'(WbAttempts - 1));
-  assign init_b = b_valid_i && (b_i.id[NearTagW-1:NearTagW-2] == NearKindInit);
+  assign b_wb         = b_valid_i && (b_i.id[NearTagW-1:NearTagW-2] == NearKindWb);
+  assign b_slot       = b_i.id[VictimW-1:0];
+  assign b_error      = (b_i.resp == RespSlverr) || (b_i.resp == RespDecerr);
+  assign b_final      = b_wb && b_error && (failures_q[b_slot] == AttemptW'(WbAttempts - 1));
+  assign init_b       = b_valid_i && (b_i.id[NearTagW-1:NearTagW-2] == NearKindInit);
   assign init_b_error = init_b && b_error;
 
-  assign range_insert_o = b_final || init_b_error;
-  assign range_insert_block_o = b_final ? entry_block(
-      entry_addr(cfg_i.table_base, page_q[b_slot])
-  ) : init_b_block;
+  // Range inserts are registered, so a failed block is covered two cycles
+  // after its final B. That is still in time for a fill of a page just
+  // dropped from its slot, because a fill checks the ranges when it issues
+  // its read, which is later still.
+  logic              insert_q;
+  logic [BlockW-1:0] insert_block_q;
+  logic [ PageW-1:0] insert_page_q;
 
-  assign done_valid_o = b_wb && !b_error && !again_q[b_slot];
-  assign done_set_o = page_q[b_slot][SetW-1:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_q <= 1'b0;
+    end else begin
+      insert_q <= b_final || init_b_error;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_final || init_b_error) begin
+      insert_block_q <= b_final ? entry_block(
+          entry_addr(cfg_i.table_base, page_q[b_slot])
+      ) : init_b_block;
+      insert_page_q <= b_final ? page_q[b_slot] : '0;
+    end
+  end
+
+  assign range_insert_o       = insert_q;
+  assign range_insert_block_o = insert_block_q;
+
+  assign done_valid_o         = b_wb && !b_error && !again_q[b_slot];
+  assign done_set_o           = page_q[b_slot][SetW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_o <= '0;
     end else begin
-      err_o.valid       <= range_insert_o && range_insert_new_i;
+      err_o.valid       <= insert_q && range_insert_new_i;
       err_o.code        <= ErrMetaWbSlverr;
-      err_o.page        <= b_final ? page_q[b_slot] : '0;
+      err_o.page        <= insert_page_q;
       err_o.syndrome    <= '0;
       err_o.quarantined <= 1'b1;
     end

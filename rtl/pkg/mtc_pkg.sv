@@ -591,9 +591,28 @@ package mtc_pkg;
     return frame_base + {frame, line, 6'd0};
   endfunction
 
+  localparam int unsigned EntrySumW = NearAddrW - 4;
+
+  // Written as a Kogge-Stone add, because the flow maps + to a ripple chain
+  // and this sum sits on the metadata stage 0 and write-back paths
   function automatic logic [NearAddrW-1:0] entry_addr(input logic [NearAddrW-1:0] table_base,
                                                       input logic [PageW-1:0] page);
-    return table_base + {{(NearAddrW - PageW - 4) {1'b0}}, page, 4'd0};
+    logic [EntrySumW-1:0] addend;
+    logic [EntrySumW-1:0] propagate;
+    logic [EntrySumW-1:0] group_propagate;
+    logic [EntrySumW-1:0] group_generate;
+    addend          = EntrySumW'(page);
+    propagate       = table_base[NearAddrW-1:4] ^ addend;
+    group_propagate = propagate;
+    group_generate  = table_base[NearAddrW-1:4] & addend;
+    for (int span = 1; span < EntrySumW; span *= 2) begin
+      for (int bit_index = EntrySumW - 1; bit_index >= span; bit_index--) begin
+        group_generate[bit_index] = group_generate[bit_index]
+            | (group_propagate[bit_index] & group_generate[bit_index-span]);
+        group_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+      end
+    end
+    return {propagate ^ {group_generate[EntrySumW-2:0], 1'b0}, table_base[3:0]};
   endfunction
 
 endpackage
