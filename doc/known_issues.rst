@@ -109,6 +109,15 @@ decoder's paths are under decoder timing in the open weaknesses.
      - The page half flop selects the bank of every match read and its
        source in the same cycle as the address arithmetic, with a fan-out
        of 48 macro address pins.
+   * - ``mtc_meta``, a request valid of one port to the ready of another
+       (``ctrl_req_i`` to ``host_req_ready_o``, -43.6 ps, to
+       ``mig_req_ready_o``, -23.0 ps, and ``host_req_i`` to
+       ``ctrl_req_ready_o``, -4.2 ps)
+     - The round-robin grant of stage 0 also selects the request payload,
+       and mapping drives that load through a chain of six buffers, after
+       which the ready outputs are taken. Selecting the payload in stage 1
+       from registered port requests would take the load off the grant. It
+       has not been built.
    * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
        ``src_rsp_o``, -20 ps
      - The arbiter selects the request combinationally from its inputs to
@@ -238,33 +247,30 @@ Open weaknesses
        on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
        and ``host_ram`` checks that tiling against a reference array in
        simulation. Its area and timing in the flow have not been measured.
-   * - Tracker and metadata timing
+   * - Tracker timing
      - The tracker compares a new AR or AW with every tracker in its
        handshake cycle and keeps the result with the staged request, so the
        allocation cycle no longer carries the hazard compares. The same-ID
        predecessor search, the oldest-first picks and the lookup request into
-       metadata stage 0 still share that cycle, and metadata stage 1 (tag
-       compare, flag and lock lookups, MSHR and victim matches and the
-       decision) is not pipelined further. A metadata hit already uses all 6
-       cycles the target allows (``top_perf_hit_latency``), so a stage added
-       on the hit path would miss it. Neither unit has a timing figure yet.
-   * - Metadata flag arrays
-     - The referenced, incompressible and PLRU bits of the 1,024 cache sets
-       are in a 1,024 by 11 register file (eight ``fakeregfile_128x64``
-       macros), read in stage 0 with a bypass of the stage 1 write. Hit
-       latency and throughput did not change (6 cycles in
-       ``top_perf_hit_latency``, 0.928 lines per cycle in
-       ``top_perf_near_throughput``). Valid and dirty are still 8,192 flops,
-       because table init clears them in one cycle and the flush scan reads
-       them beside the pipeline, and they are read through two 1,024-way
-       multiplexers. The netlist that ``make synth MTC_UNIT=mtc_meta`` hands
-       to technology mapping has 119,770 gates, and mapping had still not
-       finished after 61 minutes (38 minutes of CPU time) on a loaded
-       machine. Moving valid and dirty to RAM
-       as well would need a walk in place of the clear and a read port for
-       the scan.
+       metadata stage 0 still share that cycle. The tracker has no timing
+       figure yet.
+   * - Metadata timing
+     - ``make synth MTC_UNIT=mtc_meta`` passes every register-to-register
+       path at 2,500 ps before placement, the worst with 550 ps (a stage 1
+       flag write to its register file). Stage 1 (tag compare, flag and lock
+       lookups, MSHR and victim matches and the decision) is not pipelined
+       and has 850 ps of slack on paths from the way RAMs, so the hit keeps
+       its 6 cycles (``top_perf_hit_latency``). The paths that
+       failed in the first run of that target were the table entry address
+       (a ripple adder in stage 0 and in the write-back path), the fill
+       range check (a 30-bit subtract ahead of the digit sums), the failed
+       range merge after a final write-back B, and the layout adders fed
+       from ``cfg_i``. That run, with the flags already in register files,
+       measured 64,393 cells and a worst slack of -2,230 ps (-1,286 ps
+       register to register). Placement has not been run.
    * - Review of the latest changes
-     - The metadata flags in a register file with their stage 0 bypass, the
+     - The metadata flags in register files (with their stage 0 bypass, the
+       per-word clear and the scan copy), the metadata timing changes, the
        decoder start withdraw on preemption, and the cap's reservation at the
        sweep with frame writes in the near-port round robin came after the
        last independent review and have not been reviewed in the same way.
@@ -318,8 +324,6 @@ Not run
      - A run on the design as it stood before the changes listed here
        (785,286 gates going into mapping) was stopped by a three-hour limit
        in technology mapping, so there is no timing figure for the whole
-       block. Unit runs of ``mtc_meta``
-       (still in mapping after an hour, also with its flags in a register
-       file) and ``mtc_host`` did not finish either.
+       block. A unit run of ``mtc_host`` did not finish either.
    * - Gate-level simulation (``make gates``)
      - Not run, because no netlist of the whole block exists.

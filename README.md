@@ -147,18 +147,19 @@ models are in `syn/macros.v`.
 | `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
 | `mtc_decomp` | 168,795 | not read | 28 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | -535 | 203 | about 43 min wall |
 | `mtc_host` | not finished | | | | | |
-| `mtc_meta` | not finished | | | | | over an hour |
+| `mtc_meta` | 65,980 | 63,549 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -43.6 | 3 | 598 s |
 | `mtc_top` | not finished | | | | | stopped at 3 hours |
 
 Figures are from `make synth MTC_UNIT=...`. The decoder row is from a run
 with the sequence queue's head window but before the parser registered its
 stored length. Its failing paths all start at the `setup_i` port, and every
 register-to-register path of that run passes. Most of the
-time is spent in technology mapping. That of `mtc_meta` did not finish within
-an hour while its cache flags were 19,456 flops. Its referenced,
-incompressible and PLRU bits now sit in a register file, and valid and dirty
-stay in 8,192 flops, but the unit's mapping still had not finished after an
-hour (see the known issues). Moving the host write buffer from 64 byte lanes
+time is spent in technology mapping. `mtc_meta` did not get through mapping
+in an hour while its valid and dirty bits were 8,192 flops. With every cache
+flag in register files it maps 71,640 generic gates and finishes in 34
+minutes on a loaded machine. Its three failing endpoints are input-to-output
+paths to the request ready outputs, and every register-to-register path
+passes. Moving the host write buffer from 64 byte lanes
 in flops to nine `fakeregfile_64x64` macros behind a masked RAM wrapper took
 the host port from about 300,000 to 222,000 generic gates before mapping.
 That mapping was stopped, unfinished, after 20 minutes. A unit's ports carry the
