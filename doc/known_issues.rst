@@ -258,16 +258,16 @@ Open weaknesses
      - ``make synth MTC_UNIT=mtc_meta`` passes every register-to-register
        path at 2,500 ps before placement, the worst with 550 ps (a stage 1
        flag write to its register file). Stage 1 (tag compare, flag and lock
-       lookups, MSHR and victim matches and the decision) is not pipelined
-       and has 850 ps of slack on paths from the way RAMs, so the hit keeps
-       its 6 cycles (``top_perf_hit_latency``). The paths that
+       lookups, MSHR and victim matches and the decision) is not pipelined,
+       so the hit keeps its 6 cycles (``top_perf_hit_latency``). The paths that
        failed in the first run of that target were the table entry address
        (a ripple adder in stage 0 and in the write-back path), the fill
        range check (a 30-bit subtract ahead of the digit sums), the failed
        range merge after a final write-back B, and the layout adders fed
        from ``cfg_i``. That run, with the flags already in register files,
-       measured 64,393 cells and a worst slack of -2,230 ps (-1,286 ps
-       register to register). Placement has not been run.
+       measured 64,393 cells and a worst slack of -2,230 ps, and OpenSTA
+       run by hand on its netlist found -1,286 ps register to register.
+       Placement has not been run.
    * - Review of the latest changes
      - The metadata flags in register files (with their stage 0 bypass, the
        per-word clear and the scan copy), the metadata timing changes, the
