@@ -115,8 +115,8 @@ We clear the flags without touching the register file. One flop per word
 records whether the word has been written since the last clear, and a word
 whose flop is clear reads as eight empty sets. The first write of such a
 word writes all of it, with zeros for the other seven sets. A reset or a
-table init therefore still empties the cache in one cycle, and no read ever
-returns a row that was never written.
+table init therefore still empties the cache in one cycle, and no flag that
+stage 1 uses comes from a row that was never written.
 
 The flush scan reads a copy of the valid and dirty bits in a second masked
 register file (one ``fakeregfile_128x64``), which is written together with

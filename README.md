@@ -158,8 +158,7 @@ time is spent in technology mapping. `mtc_meta` did not get through mapping
 in an hour while its valid and dirty bits were 8,192 flops. With every cache
 flag in register files it maps 71,640 generic gates and finishes in 34
 minutes on a loaded machine. Its three failing endpoints are input-to-output
-paths to the request ready outputs, and every register-to-register path
-passes. Moving the host write buffer from 64 byte lanes
+paths to the request ready outputs (see the known issues). Moving the host write buffer from 64 byte lanes
 in flops to nine `fakeregfile_64x64` macros behind a masked RAM wrapper took
 the host port from about 300,000 to 222,000 generic gates before mapping.
 That mapping was stopped, unfinished, after 20 minutes. A unit's ports carry the
