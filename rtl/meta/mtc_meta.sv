@@ -37,6 +37,18 @@ module mtc_meta
   `include "mtc_assert.svh"
   import mtc_meta_pkg::*;
 
+  // Configuration is static while the unit works, so a registered copy costs
+  // nothing and keeps the layout adders off the port timing.
+  mtc_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
   // Pipeline
   logic         [    PageW-1:0] s1_page;
   logic                         mshr_match;
@@ -79,6 +91,7 @@ module mtc_meta
   logic                         walker_busy;
   logic                         block_all;
   logic                         clear;
+  logic                         scan_read;
   logic         [     SetW-1:0] scan_set;
   logic         [CacheWays-1:0] scan_dirty;
   logic                         pipe_empty;
@@ -90,7 +103,7 @@ module mtc_meta
   mtc_meta_pipe u_pipe (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
-      .cfg_i                 (cfg_i),
+      .cfg_i                 (cfg_q),
       .host_req_i            (host_req_i),
       .host_req_ready_o      (host_req_ready_o),
       .host_rsp_o            (host_rsp_o),
@@ -147,6 +160,7 @@ module mtc_meta
       .block_all_i           (block_all),
       .clear_i               (clear),
       .failed_block_i        (s1_block_hit),
+      .scan_read_i           (scan_read),
       .scan_set_i            (scan_set),
       .scan_dirty_o          (scan_dirty),
       .empty_o               (pipe_empty),
@@ -183,7 +197,7 @@ module mtc_meta
   mtc_meta_mshr u_mshr (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .cfg_i            (cfg_i),
+      .cfg_i            (cfg_q),
       .clear_i          (clear),
       .page_i           (s1_page),
       .match_o          (mshr_match),
@@ -227,7 +241,7 @@ module mtc_meta
   mtc_meta_victim u_victim (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .cfg_i               (cfg_i),
+      .cfg_i               (cfg_q),
       .page_i              (s1_page),
       .match_o             (victim_match),
       .match_fields_o      (victim_match_fields),
@@ -267,6 +281,7 @@ module mtc_meta
       .start_flush_i  (start_flush),
       .start_init_i   (start_init),
       .start_tag_i    (start_tag),
+      .scan_read_o    (scan_read),
       .scan_set_o     (scan_set),
       .scan_dirty_i   (scan_dirty),
       .walk_valid_o   (walk_valid),

@@ -147,16 +147,17 @@ models are in `syn/macros.v`.
 | `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
 | `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
 | `mtc_host` | not finished | | | | | |
-| `mtc_meta` | not finished | | | | | over an hour |
+| `mtc_meta` | 65,980 | 63,549 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -43.6 | 3 | 598 s |
 | `mtc_top` | not finished | | | | | stopped at 3 hours |
 
 Figures are from `make synth MTC_UNIT=...`. The decoder row is from the
 decoder with four sequences a beat, and its worst path is the stream CRC
-fold. Most of the time is spent in technology mapping. That of `mtc_meta` did not finish within
-an hour while its cache flags were 19,456 flops. Its referenced,
-incompressible and PLRU bits now sit in a register file, and valid and dirty
-stay in 8,192 flops, but the unit's mapping still had not finished after an
-hour (see the known issues). Moving the host write buffer from 64 byte lanes
+fold. Most of the time is spent in technology mapping. `mtc_meta` did not
+get through mapping in an hour while its valid and dirty bits were 8,192
+flops. With every cache flag in register files it maps 71,640 generic gates
+and finishes in 34 minutes on a loaded machine. Its three failing endpoints
+are input-to-output paths to the request ready outputs (see the known
+issues). Moving the host write buffer from 64 byte lanes
 in flops to nine `fakeregfile_64x64` macros behind a masked RAM wrapper took
 the host port from about 300,000 to 222,000 generic gates before mapping.
 That mapping was stopped, unfinished, after 20 minutes. A unit's ports carry the
