@@ -1,6 +1,8 @@
-// Compressor ownership. One demotion at a time holds the compressor, from its
-// frame reads until it drops its request, which releases the result (or
-// flushes the compressor when the job failed or timed out).
+// Compressor ownership. The demotion at the head holds the compressor from its
+// frame reads until it drops its request, which releases its result (or flushes
+// the compressor when the job failed or timed out). Once the head has its
+// result, a second demotion may read its frame into the compressor while the
+// head's stream waits in its output half, and it becomes the head at the release.
 module mtc_migrate_demote
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
@@ -34,8 +36,12 @@ module mtc_migrate_demote
   logic      [JobW-1:0] owner_q;
   logic                 answered_q;
   logic                 flushed_q;
+  logic                 next_valid_q;
+  logic      [JobW-1:0] next_q;
+  logic                 flush_owed_q;
   logic                 settle_q;
   logic      [JobW-1:0] pointer_q;
+  logic      [JobW-1:0] reader_q;
   logic                 read_go_q;
   logic                 read_stop_q;
   logic                 flush_q;
@@ -46,10 +52,21 @@ module mtc_migrate_demote
   logic      [Jobs-1:0] request;
   logic                 found;
   logic      [JobW-1:0] pick;
+  logic                 head_free;
+  logic                 next_free;
   logic                 grant;
+  logic                 head_drop;
+  logic                 head_failed;
+  logic                 head_answer;
+  logic                 next_failed;
+  logic                 next_answer;
+  logic                 answer_free;
 
+  // Requests, less the head
   always_comb begin
-    for (int j = 0; j < Jobs; j++) request[j] = ctl_i[j].compress_req;
+    for (int j = 0; j < Jobs; j++) begin
+      request[j] = ctl_i[j].compress_req && !(owner_valid_q && owner_q == JobW'(j));
+    end
   end
 
   always_comb begin
@@ -65,7 +82,21 @@ module mtc_migrate_demote
     end
   end
 
-  assign grant = !owner_valid_q && !settle_q && found && enable_i;
+  // Head and second owner
+  assign head_drop = owner_valid_q && !ctl_i[owner_q].compress_req;
+  assign head_failed = ctl_i[owner_q].timeout || near_error_i[owner_q];
+  assign answer_free = (done_q == '0) && !settle_q;
+  assign head_answer = owner_valid_q && !head_drop && !answered_q && answer_free &&
+                       (head_failed || comp_result_i.valid);
+
+  // A second owner that fails cannot flush the compressor under the head's
+  // stream. It is answered at once, and the flush waits for the head's release.
+  assign next_failed = ctl_i[next_q].timeout || near_error_i[next_q] || !ctl_i[next_q].compress_req;
+  assign next_answer = next_valid_q && !head_drop && !head_answer && answer_free && next_failed;
+
+  assign head_free = !owner_valid_q;
+  assign next_free = owner_valid_q && answered_q && !flushed_q && !next_valid_q && !head_drop;
+  assign grant = (head_free || next_free) && !settle_q && !flush_owed_q && found && enable_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,8 +104,12 @@ module mtc_migrate_demote
       owner_q       <= '0;
       answered_q    <= 1'b0;
       flushed_q     <= 1'b0;
+      next_valid_q  <= 1'b0;
+      next_q        <= '0;
+      flush_owed_q  <= 1'b0;
       settle_q      <= 1'b0;
       pointer_q     <= '0;
+      reader_q      <= '0;
       read_go_q     <= 1'b0;
       read_stop_q   <= 1'b0;
       flush_q       <= 1'b0;
@@ -89,36 +124,61 @@ module mtc_migrate_demote
       done_q      <= '0;
       settle_q    <= 1'b0;
 
+      // Grants
       if (grant) begin
-        owner_valid_q <= 1'b1;
-        owner_q       <= pick;
+        pointer_q <= pick + 1'b1;
+        reader_q  <= pick;
+        read_go_q <= 1'b1;
+        if (head_free) begin
+          owner_valid_q <= 1'b1;
+          owner_q       <= pick;
+          answered_q    <= 1'b0;
+          flushed_q     <= 1'b0;
+        end else begin
+          next_valid_q <= 1'b1;
+          next_q       <= pick;
+        end
+      end
+
+      // Head release, and the second owner moves up
+      if (head_drop) begin
+        settle_q      <= 1'b1;
+        owner_valid_q <= next_valid_q;
+        owner_q       <= next_q;
         answered_q    <= 1'b0;
         flushed_q     <= 1'b0;
-        pointer_q     <= pick + 1'b1;
-        read_go_q     <= 1'b1;
-      end else if (owner_valid_q) begin
-        if (!ctl_i[owner_q].compress_req) begin
-          owner_valid_q <= 1'b0;
-          settle_q      <= 1'b1;
-          read_stop_q   <= 1'b1;
-          if (!flushed_q) begin
-            flush_q   <= ctl_i[owner_q].timeout;
-            release_q <= !ctl_i[owner_q].timeout;
-          end
-        end else if (!answered_q) begin
-          if (ctl_i[owner_q].timeout || near_error_i[owner_q]) begin
-            answered_q      <= 1'b1;
-            flushed_q       <= 1'b1;
-            flush_q         <= 1'b1;
-            read_stop_q     <= 1'b1;
-            done_q[owner_q] <= 1'b1;
-            code_q          <= ctl_i[owner_q].timeout ? ErrJobTimeout : ErrNearSlverr;
-          end else if (comp_result_i.valid) begin
-            answered_q      <= 1'b1;
-            done_q[owner_q] <= 1'b1;
-            code_q          <= ErrNone;
+        next_valid_q  <= 1'b0;
+        read_stop_q   <= !next_valid_q;
+        if (!flushed_q) begin
+          if (flush_owed_q || (ctl_i[owner_q].timeout && !next_valid_q)) begin
+            flush_q      <= 1'b1;
+            flush_owed_q <= 1'b0;
+          end else begin
+            release_q <= 1'b1;
           end
         end
+      end
+
+      // Answers, one at a time
+      if (head_answer) begin
+        answered_q      <= 1'b1;
+        done_q[owner_q] <= 1'b1;
+        if (head_failed) begin
+          flushed_q   <= 1'b1;
+          flush_q     <= 1'b1;
+          read_stop_q <= 1'b1;
+          code_q      <= ctl_i[owner_q].timeout ? ErrJobTimeout : ErrNearSlverr;
+        end else begin
+          code_q <= ErrNone;
+        end
+      end
+
+      if (next_answer) begin
+        next_valid_q   <= 1'b0;
+        flush_owed_q   <= 1'b1;
+        read_stop_q    <= 1'b1;
+        done_q[next_q] <= ctl_i[next_q].compress_req;
+        code_q         <= ctl_i[next_q].timeout ? ErrJobTimeout : ErrNearSlverr;
       end
     end
   end
@@ -126,14 +186,15 @@ module mtc_migrate_demote
   always_comb begin
     holds_o = '0;
     if (owner_valid_q) holds_o[owner_q] = 1'b1;
+    if (next_valid_q) holds_o[next_q] = 1'b1;
   end
 
   assign done_o         = done_q;
   assign code_o         = code_q;
   assign read_go_o      = read_go_q;
   assign read_stop_o    = read_stop_q;
-  assign read_job_o     = owner_q;
-  assign read_frame_o   = ctl_i[owner_q].frame;
+  assign read_job_o     = reader_q;
+  assign read_frame_o   = ctl_i[reader_q].frame;
   assign comp_flush_o   = flush_q;
   assign comp_release_o = release_q;
 
@@ -147,5 +208,11 @@ module mtc_migrate_demote
 
   `MTC_ASSERT(OnlyDemotionsCompress, owner_valid_q |-> ctl_i[owner_q].kind == JobDemote, clk_i,
               rst_ni)
+  `MTC_ASSERT(OnlyDemotionsWait, next_valid_q |-> ctl_i[next_q].kind == JobDemote, clk_i, rst_ni)
   `MTC_ASSERT(OneAnswerPerOwner, done_q != '0 |=> done_q == '0, clk_i, rst_ni)
+  `MTC_ASSERT(SecondBehindHead, next_valid_q |-> owner_valid_q && next_q != owner_q, clk_i, rst_ni)
+  `MTC_ASSERT(SecondOnlyAfterResult, next_valid_q |-> answered_q && !flushed_q, clk_i, rst_ni)
+  `MTC_ASSERT(FlushOwedAlone, flush_owed_q |-> !next_valid_q && owner_valid_q, clk_i, rst_ni)
+  `MTC_ASSERT(ReadsOfOneOwner, read_go_q |-> read_job_o == owner_q || read_job_o == next_q, clk_i,
+              rst_ni)
 endmodule
