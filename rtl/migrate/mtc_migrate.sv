@@ -514,6 +514,11 @@ module mtc_migrate
       .drain_busy_i       (drain_busy_i)
   );
 
+  logic slot_free_fire;
+
+  assign slot_free_fire = alloc_free_o.valid && alloc_free_ready_i
+                       && (alloc_free_o.size_class != '0);
+
   // ---------------------------------------------------------------------------
   // Sweep
   // ---------------------------------------------------------------------------
@@ -529,6 +534,29 @@ module mtc_migrate
 
   assign background_full = (background_count >= (JobW + 1)'(MaxBackgroundJobs));
 
+  // Dry classes and slots given back, registered off the allocator ports
+  logic                 dry_q;
+  logic [DryIndexW-1:0] dry_index_q;
+  logic [   ClassW-1:0] dry_class_q;
+  logic                 refill_q;
+  logic [   ClassW-1:0] refill_class_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dry_q          <= 1'b0;
+      dry_index_q    <= '0;
+      dry_class_q    <= '0;
+      refill_q       <= 1'b0;
+      refill_class_q <= '0;
+    end else begin
+      dry_q          <= alloc_rsp_i.valid && !alloc_rsp_i.ok && (alloc_rsp_i.size_class != '0);
+      dry_index_q    <= ctl[alloc_order_job].page[DryIndexW-1:0];
+      dry_class_q    <= alloc_rsp_i.size_class;
+      refill_q       <= slot_free_fire;
+      refill_class_q <= alloc_free_o.size_class;
+    end
+  end
+
   mtc_migrate_sweep u_sweep (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -536,6 +564,11 @@ module mtc_migrate
       .free_frames_i    (free_frames_i),
       .background_full_i(background_full),
       .meta_wake_i      (meta_wake_i),
+      .dry_i            (dry_q),
+      .dry_index_i      (dry_index_q),
+      .dry_class_i      (dry_class_q),
+      .refill_i         (refill_q),
+      .refill_class_i   (refill_class_q),
       .reserve_ok_i     (reserve_ok),
       .reserve_o        (reserve),
       .reserve_drop_o   (reserve_drop),
@@ -630,7 +663,6 @@ module mtc_migrate
   // takes the slot from its prefetch, so a free in those cycles counts too.
   localparam int unsigned FreeHistory = 2;
 
-  logic                                slot_free_fire;
   logic [       Jobs-1:0]              slot_freed_q;
   logic [       Jobs-1:0]              holds_slot;
 
@@ -638,8 +670,6 @@ module mtc_migrate
   logic [FreeHistory-1:0][SectorW-1:0] free_sector_q;
   logic                                answer_freed;
 
-  assign slot_free_fire = alloc_free_o.valid && alloc_free_ready_i
-                       && (alloc_free_o.size_class != '0);
 
   always_comb begin
     answer_freed = slot_free_fire && (alloc_free_o.location == alloc_rsp_i.sector);
