@@ -865,43 +865,69 @@ module tb_migrate;
 
   // ---------------------------------------------------------------------------
   // Compressor model. The stream of a page is its seed beat followed by
-  // filler; a seed with top nibble F is incompressible.
+  // filler; a seed with top nibble F is incompressible. Like the compressor,
+  // it takes a second page while a result is held and keeps that page's
+  // result pending until the release.
   // ---------------------------------------------------------------------------
-  int          comp_lines;
-  logic        comp_nonzero;
-  logic [31:0] comp_seed;
-  int          comp_beats;
-  int          comp_sent;
+  int           comp_lines;
+  logic         comp_nonzero;
+  logic  [31:0] comp_load_seed;
+  logic  [31:0] comp_seed;
+  int           comp_beats;
+  int           comp_sent;
+  comp_result_t comp_pending;
+  logic  [31:0] comp_pending_seed;
+  int           comp_pending_beats;
+
+  function automatic comp_result_t comp_outcome(input logic nonzero, input logic [31:0] seed);
+    comp_result_t value;
+    value                = '0;
+    value.valid          = 1'b1;
+    value.zero           = !nonzero;
+    value.incompressible = nonzero && (seed[31:28] == 4'hF);
+    value.length         = StreamLenW'(100 + seed[11:0] % 3000);
+    value.crc            = seed ^ CrcKey;
+    return value;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n || comp_flush) begin
       comp_lines   = 0;
       comp_nonzero = 1'b0;
-      comp_result <= '0;
-      comp_beat <= '0;
+      comp_result  <= '0;
+      comp_pending = '0;
+      comp_beat    <= '0;
       comp_line_ready <= 1'b0;
     end else begin
-      comp_line_ready <= (comp_lines < LinesPerPage) && ($urandom_range(99) < 50);
+      if (comp_release) begin
+        check("release of a held result", comp_result.valid);
+        comp_result <= comp_pending;
+        comp_seed   = comp_pending_seed;
+        comp_beats  = comp_pending_beats;
+        comp_sent   = 0;
+        comp_pending = '0;
+      end
       if (comp_line.valid && comp_line_ready) begin
         check("compressor lines in order", int'(comp_line.line) == comp_lines);
-        if (comp_lines == 0) comp_seed = comp_line.data[31:0];
+        if (comp_lines == 0) comp_load_seed = comp_line.data[31:0];
         if (comp_line.data != '0) comp_nonzero = 1'b1;
         comp_lines++;
         if (comp_lines == LinesPerPage) begin
-          comp_result.valid <= 1'b1;
-          comp_result.zero <= !comp_nonzero;
-          comp_result.incompressible <= comp_nonzero && (comp_seed[31:28] == 4'hF);
-          comp_result.length <= StreamLenW'(100 + comp_seed[11:0] % 3000);
-          comp_result.crc <= comp_seed ^ CrcKey;
-          comp_beats = (100 + int'(comp_seed[11:0] % 3000) + 31) / 32;
-          comp_sent  = 0;
+          if (!comp_result.valid || (comp_release && !comp_pending.valid)) begin
+            comp_result <= comp_outcome(comp_nonzero, comp_load_seed);
+            comp_seed  = comp_load_seed;
+            comp_beats = (100 + int'(comp_load_seed[11:0] % 3000) + 31) / 32;
+            comp_sent  = 0;
+          end else begin
+            comp_pending       = comp_outcome(comp_nonzero, comp_load_seed);
+            comp_pending_seed  = comp_load_seed;
+            comp_pending_beats = (100 + int'(comp_load_seed[11:0] % 3000) + 31) / 32;
+          end
+          comp_lines   = 0;
+          comp_nonzero = 1'b0;
         end
       end
-      if (comp_release) begin
-        comp_result <= '0;
-        comp_lines   = 0;
-        comp_nonzero = 1'b0;
-      end
+      comp_line_ready <= !comp_pending.valid && ($urandom_range(99) < 50);
       if (comp_beat.valid && comp_beat_ready) comp_sent++;
       if (!comp_beat.valid || comp_beat_ready) begin
         comp_beat <= '0;
