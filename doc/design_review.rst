@@ -234,11 +234,12 @@ stalls, so its beat counts are lower bounds.
        has no half to pack into and stalls until the first stream's far
        writes end, so the page passes 568 cycles.
      - minor
-     - No change. A demotion keeps the compressor until its far writes have
-       their B, so the next demotion is granted only once its stream has
-       been released and both output halves are free. The case needs two
-       streams held at once, which this design never has. The watchdog and
-       the exact byte count already start at the grant.
+     - A demotion keeps the compressor until its far writes have their B.
+       Once it has its result, the next demotion is granted and packs into
+       the free output half, and it moves up when the first one releases.
+       No third demotion is granted while one waits, so the encoder always
+       has a half to pack into. The watchdog and the exact byte count start
+       at the grant.
      - ``top_demote_far_stall`` (new), with the page time checked against
        568 cycles
    * - R3-5

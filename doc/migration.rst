@@ -62,6 +62,28 @@ background promotion. Its decode is aborted, its frame is freed, the page
 stays FAR and unlocked, and ``PREEMPT`` counts it. At most one background
 promotion is being preempted at a time.
 
+Demotions on the compressor
+---------------------------
+
+The compressor holds at most two demotions. The first one owns it from its
+frame reads until it commits or fails, and its finished stream waits in one
+half of the output buffer while its far writes run. As soon as the first
+demotion has its result, the next demotion that wants the compressor reads
+its frame and packs into the other half. It gets its own result when the
+first one releases the compressor, and only then allocates its slot and
+writes its stream. A slow far port therefore holds back the commits but not
+the next compression. For example, with far AWREADY held low for 3,000
+cycles from the first frame read, the second demotion reads its frame about
+600 cycles after the first one, not after the first stream's last B.
+
+No third demotion is granted while one waits behind the first, so the
+encoder always has a free half. The watchdog of the second demotion starts
+at its grant, so its ``JOB_TIMEOUT`` also covers the wait for the first one.
+If the second demotion fails before it moves up (a near SLVERR on its frame
+or its watchdog), it ends at once with its error, and the compressor is
+flushed only when the first demotion releases it. The first stream is never
+cut short by the job behind it.
+
 Bandwidth cap
 -------------
 
@@ -163,9 +185,37 @@ its bump pointer are all empty and no freed slot is on its way back (see the
 allocator section). During a demotion storm that uses up a class, every
 further demotion of that class ends at ``EMPTY_RING`` with its page left NEAR
 and its frame still in use, and the compressor is released at once. Nothing
-waits for a slot, so no job hangs on an empty class. The sweep finds the page
-again on a later turn, and demotions of the class resume as soon as a
-promotion or a release frees one of its slots.
+waits for a slot, so no job hangs on an empty class.
+
+Dry classes
+-----------
+
+The class of a page is known only after its compression, so every demotion
+that ends at ``EMPTY_RING`` has cost a full compression. If the sweep kept
+picking such pages, a dry class would take the compressor away from the
+classes that still have slots. We avoid this with dry marks in the sweep,
+one bit per class for each of 128 page indices (the low 7 bits of the page
+number). A demotion that ends at ``EMPTY_RING`` sets the mark of its page in
+its class, and the sweep does not demote a page whose index is marked in any
+class. The marks are cleared in these cases:
+
+* all marks of a class, when one of its slots is freed to the allocator (by
+  a promotion, an aborted or failed demotion or a ``RELEASE``),
+* the marks of a page's index, when the sweep finds that page referenced,
+  because a page that was used may pack to another class now,
+* all marks of a class, once the hand has wrapped four times while the class
+  held marks,
+* every mark, while the sweep is stopped by ``ENABLE`` or
+  ``MIGRATE_ENABLE``.
+
+For example, with class 1 dry and class 2 short of two slots, each dry
+class-1 page is compressed once, and the hand then passes it over and
+reaches the class-2 pages at the rate of the peeks. When a promotion frees a
+class-1 slot, all class-1 pages become candidates again.
+
+Pages 128 apart share their marks, so a cold page can be passed over because
+of another class for at most four turns of the hand. The marks only decide
+which pages the sweep picks. A started demotion ends as before.
 
 The commit of a demotion is one conditional metadata operation. A host write
 that reaches the page before it sets the abort flag, and the commit then

@@ -152,7 +152,9 @@ models.
    * - host writes at random times and aimed at demotions under way, with a slow far tier
      - at least one demotion aborts, no committed stream lacks a write
    * - a demotion storm with far regions of three and four slots in classes 1 and 2, under host traffic
-     - the dropped demotions are counted in ``EMPTY_RING``, the pages stay NEAR and read back, and the sweep fills the slots again once promotions free them
+     - the dropped demotions are counted in ``EMPTY_RING``, the pages stay NEAR and read back, every slot of both classes is used, and the sweep fills the slots again once promotions free them
+   * - demotions of 16 compressible pages while the far tier holds AWREADY low for 3,000 cycles from the first frame read
+     - a second demotion reads its frame during the stall, every demotion commits within ``JOB_TIMEOUT`` of its frame read, and no error is logged
    * - rings restored with a repeated slot, indices past the region and above the bump pointer, a word with bits 31:29 set and a slot that a page owns, and two FAR entries naming one slot
      - each fault is logged once with its code and slot and the slot is dropped, and after a save the rings, the bitmap and the table give no slot to two owners
    * - a background-heavy load at several ``BW_BYTES`` and ``BW_BURST`` settings, zero included, with demand reads in the same run
