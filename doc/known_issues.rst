@@ -37,9 +37,10 @@ Missed targets
        same two codes in the log (``cp_logged`` bins 12 and 22), a host
        lookup answered as failed (``c_meta_failed``), a migration request
        told to retry on a lock (``cg_retry.cp_migrate.locked``) and the
-       empty-ring event (``c_empty_ring``), which only
-       ``top_empty_ring_storm`` raises and a failing test writes no coverage
-       data. The bins count in order of the values they list.
+       empty-ring event (``c_empty_ring``). Only ``top_empty_ring_storm``
+       raises that event, and it failed in that run, so it wrote no coverage
+       data. The test passes now, but ``make coverage`` has not been run
+       again. The bins count in order of the values they list.
 
 Failing tests
 -------------
@@ -50,29 +51,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_empty_ring_storm``
-     - Classes 1 and 2 are given 3 and 4 slots, and the test expects every
-       slot in use by the end of its quiet phase. With the compressor that
-       keeps the scan rate, class 2 ends with 2 of its 4 slots on seed 1
-       (and fails likewise on seeds 3 and 4, passes on 2 and 5), because
-       after the hand wraps the sweep keeps choosing class-1 pages, whose
-       ring is dry, and each of those costs a compression before it aborts.
-       No slot is lost: a 120,000-cycle quiet phase brings class 2 to 3
-       slots. The specification sets no rule on how the sweep shares its
-       turns between classes, so either such a rule is added or the test's
-       expectation changes.
-   * - ``top_demote_far_stall``
-     - The far tier holds AWREADY low for 3,000 cycles from the first
-       demotion's frame read, with 15 compressible pages NEAR below the low
-       watermark. No second demotion starts its frame read until the first
-       stream's last far B, and demotions run one at a time also without the
-       stall (a frame read about every 700 to 850 cycles). A slow far port
-       therefore holds the compressor, although a finished stream should wait
-       in its output half while the next page packs into the other (see the
-       compressor section of the architecture notes). Every job ends within
-       ``JOB_TIMEOUT`` and all data is correct. The page time seen at the
-       ports, from the first frame line to the stream's first far AWVALID, is
-       596 cycles median and 641 at most.
    * - ``top_perf_far_latency_dense``
      - The 16 distinct ELF pages with the most sequences among 1,024 (520 to
        725 sequences, 2,119 to 3,238 stream bytes, against a median of 286
@@ -131,10 +109,19 @@ Open weaknesses
        per-class compare. Placement can take the margin away, in which case
        the request side needs its own copy of the refill class register.
    * - Migration timing
-     - ``mtc_migrate`` met 2,500 ps with 313 ps to spare before placement
-       (``make synth MTC_UNIT=mtc_migrate``) before the bandwidth cap took
-       its reservation at the sweep and its depth cut. The changed unit has
-       not been synthesized again.
+     - ``mtc_migrate`` meets 2,500 ps with 307 ps to spare before placement
+       (``make synth MTC_UNIT=mtc_migrate``), with the cap's reservation at
+       the sweep, two demotions on the compressor and the sweep's dry marks.
+       The worst path runs from the ``comp_beat_i`` port through the far
+       write FIFO to ``comp_beat_ready_o``, so it is an input-to-output path
+       under the unit's 40% port budget. The unit has not been placed.
+   * - Dry marks
+     - The sweep clears the dry marks of a class after four turns of the
+       hand, which bounds how long a page 128 pages away from a dry one is
+       passed over. With only 128 pages a turn is short, so dry pages are
+       compressed again every few thousand cycles. In the 30,000-cycle quiet
+       phase of ``top_empty_ring_storm`` 47 of the 50 demotions ended at
+       ``EMPTY_RING``, and both classes still filled every slot.
    * - Compressor drops
      - The match finder drops hits while it trails the scan, which costs
        compression on dense pages. Over the corpus 24 pages that
@@ -265,8 +252,9 @@ Open weaknesses
        the scan.
    * - Review of the latest changes
      - The metadata flags in a register file with their stage 0 bypass, the
-       decoder start withdraw on preemption, and the cap's reservation at the
-       sweep with frame writes in the near-port round robin came after the
+       decoder start withdraw on preemption, the cap's reservation at the
+       sweep with frame writes in the near-port round robin, the second
+       demotion on the compressor and the sweep's dry marks came after the
        last independent review and have not been reviewed in the same way.
    * - Repeated tracker code
      - The read and write trackers declare the same staging struct and decode
