@@ -535,22 +535,22 @@ module mtc_migrate
   assign background_full = (background_count >= (JobW + 1)'(MaxBackgroundJobs));
 
   // Dry classes and slots given back, registered off the allocator ports
-  logic                 dry_q;
-  logic [DryIndexW-1:0] dry_index_q;
-  logic [   ClassW-1:0] dry_class_q;
-  logic                 refill_q;
-  logic [   ClassW-1:0] refill_class_q;
+  logic              dry_q;
+  logic [ PageW-1:0] dry_page_q;
+  logic [ClassW-1:0] dry_class_q;
+  logic              refill_q;
+  logic [ClassW-1:0] refill_class_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dry_q          <= 1'b0;
-      dry_index_q    <= '0;
+      dry_page_q     <= '0;
       dry_class_q    <= '0;
       refill_q       <= 1'b0;
       refill_class_q <= '0;
     end else begin
       dry_q          <= alloc_rsp_i.valid && !alloc_rsp_i.ok && (alloc_rsp_i.size_class != '0);
-      dry_index_q    <= ctl[alloc_order_job].page[DryIndexW-1:0];
+      dry_page_q     <= ctl[alloc_order_job].page;
       dry_class_q    <= alloc_rsp_i.size_class;
       refill_q       <= slot_free_fire;
       refill_class_q <= alloc_free_o.size_class;
@@ -565,7 +565,7 @@ module mtc_migrate
       .background_full_i(background_full),
       .meta_wake_i      (meta_wake_i),
       .dry_i            (dry_q),
-      .dry_index_i      (dry_index_q),
+      .dry_page_i       (dry_page_q),
       .dry_class_i      (dry_class_q),
       .refill_i         (refill_q),
       .refill_class_i   (refill_class_q),

@@ -18,9 +18,6 @@ package mtc_migrate_pkg;
   localparam int unsigned ReadFifoLines = 8;
   localparam int unsigned ReadChunkLines = 4;
 
-  // Dry marks of the sweep, indexed by the low bits of the page number
-  localparam int unsigned DryIndexW = 7;
-
   // Delayed free queue
   localparam int unsigned FreeQueueDepth = 16;
   localparam int unsigned FreeReserve = 2 * Jobs;

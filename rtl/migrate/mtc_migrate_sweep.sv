@@ -3,8 +3,7 @@
 // background promotion depending on the free-frame watermarks. The sweep
 // takes the job's bandwidth reservation before the lock, so a locked page
 // never waits for the cap. A page whose demotion found its class dry is
-// passed over until that class gets a slot back, the page is used again or
-// the hand has come round a few times.
+// passed over until that class gets a slot back or the page is used again.
 module mtc_migrate_sweep
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
@@ -17,11 +16,11 @@ module mtc_migrate_sweep
     input meta_wake_t                   meta_wake_i,
 
     // demotions that found their class dry, and slots given back
-    input logic                 dry_i,
-    input logic [DryIndexW-1:0] dry_index_i,
-    input logic [   ClassW-1:0] dry_class_i,
-    input logic                 refill_i,
-    input logic [   ClassW-1:0] refill_class_i,
+    input logic              dry_i,
+    input logic [ PageW-1:0] dry_page_i,
+    input logic [ClassW-1:0] dry_class_i,
+    input logic              refill_i,
+    input logic [ClassW-1:0] refill_class_i,
 
     // bandwidth reservation of the next job
     input  logic reserve_ok_i,
@@ -36,9 +35,8 @@ module mtc_migrate_sweep
 
   localparam int unsigned MissSlots = 4;
   localparam int unsigned MissSlotW = $clog2(MissSlots);
-  localparam int unsigned DryPages = 2 ** DryIndexW;
-  localparam int unsigned DryTurns = 4;
-  localparam int unsigned DryTurnW = $clog2(DryTurns + 1);
+  localparam int unsigned DryEntries = 16;
+  localparam int unsigned DryPickW = $clog2(DryEntries);
 
   typedef enum logic [2:0] {
     SwWait,
@@ -49,55 +47,102 @@ module mtc_migrate_sweep
     SwLockWait
   } sweep_state_e;
 
-  sweep_state_e                                state_q;
-  logic         [     PageW-1:0]               hand_q;
-  logic         [     PageW-1:0]               page_q;
-  logic                                        revisiting_q;
-  logic         [          15:0]               interval_q;
-  logic                                        enabled_q;
-  page_state_e                                 expect_q;
-  job_kind_e                                   kind_q;
-  logic         [ MissSlots-1:0]               miss_valid_q;
-  logic         [ MissSlots-1:0]               miss_filled_q;
-  logic         [ MissSlots-1:0][   PageW-1:0] miss_page_q;
-  logic         [ MissSlots-1:0][        15:0] miss_timer_q;
+  sweep_state_e                              state_q;
+  logic         [     PageW-1:0]             hand_q;
+  logic         [     PageW-1:0]             page_q;
+  logic                                      revisiting_q;
+  logic         [          15:0]             interval_q;
+  logic                                      enabled_q;
+  page_state_e                               expect_q;
+  job_kind_e                                 kind_q;
+  logic         [ MissSlots-1:0]             miss_valid_q;
+  logic         [ MissSlots-1:0]             miss_filled_q;
+  logic         [ MissSlots-1:0][ PageW-1:0] miss_page_q;
+  logic         [ MissSlots-1:0][      15:0] miss_timer_q;
 
-  logic                                        running;
-  logic                                        demote;
-  logic                                        promote;
-  logic         [       PageW:0]               next_hand;
-  logic         [     PageW-1:0]               hand_wrapped;
-  logic                                        missed;
-  logic                                        step;
-  logic                                        revisit_found;
-  logic         [ MissSlotW-1:0]               revisit_slot;
-  logic                                        miss_full;
-  logic         [ MissSlotW-1:0]               free_slot;
-  meta_fields_t                                seen;
+  logic                                      running;
+  logic                                      demote;
+  logic                                      promote;
+  logic         [       PageW:0]             next_hand;
+  logic         [     PageW-1:0]             hand_wrapped;
+  logic                                      missed;
+  logic                                      step;
+  logic                                      revisit_found;
+  logic         [ MissSlotW-1:0]             revisit_slot;
+  logic                                      miss_full;
+  logic         [ MissSlotW-1:0]             free_slot;
+  meta_fields_t                              seen;
 
-  // Dry marks, one bit per class and page index. Pages that share their low
-  // index bits share a mark, so a cold page can be passed over for a class it
-  // does not belong to, and the turn limit bounds how long that lasts.
-  logic         [NumClasses-1:1][DryPages-1:0] dry_mark_q;
-  logic         [NumClasses-1:1][DryTurnW-1:0] dry_turns_q;
-  logic         [  DryPages-1:0]               dry_any;
-  logic                                        dry_skip;
-  logic                                        chosen;
-  logic                                        advance;
-  logic                                        wrap;
-  logic                                        peek_used;
-  logic         [ DryIndexW-1:0]               page_index;
-
-  assign page_index = page_q[DryIndexW-1:0];
+  // Dry pages, each with its class. A page is entered only while an entry is
+  // free, so with more dry pages than entries the rest are tried on every turn.
+  logic         [DryEntries-1:0]             dry_valid_q;
+  logic         [DryEntries-1:0][ PageW-1:0] dry_page_q;
+  logic         [DryEntries-1:0][ClassW-1:0] dry_class_q;
+  logic                                      dry_skip_q;
+  logic         [DryEntries-1:0]             dry_hit;
+  logic         [DryEntries-1:0]             dry_known;
+  logic                                      dry_free_found;
+  logic         [  DryPickW-1:0]             dry_free;
+  logic         [           2:0]             refill_q;
+  logic         [           2:0][ClassW-1:0] refill_class_q;
+  logic                                      chosen;
+  logic                                      advance;
+  logic                                      wrap;
+  logic                                      peek_used;
 
   always_comb begin
-    dry_any = '0;
-    for (int c = 1; c < NumClasses; c++) dry_any = dry_any | dry_mark_q[c];
+    dry_free_found = 1'b0;
+    dry_free       = '0;
+    for (int i = DryEntries - 1; i >= 0; i--) begin
+      dry_hit[i]   = dry_valid_q[i] && (dry_page_q[i] == page_q);
+      dry_known[i] = dry_valid_q[i] && (dry_page_q[i] == dry_page_i);
+      if (!dry_valid_q[i]) begin
+        dry_free_found = 1'b1;
+        dry_free       = DryPickW'(i);
+      end
+    end
   end
 
-  assign dry_skip = dry_any[page_index];
   assign peek_used = (state_q == SwPeekWait) && meta_rsp_i.valid &&
                      (meta_rsp_i.status == MetaStatOk) && seen.referenced;
+
+  // The allocator may answer empty for a class while one of its frees is
+  // still in flight, so a refill clears the class three cycles late and
+  // never ahead of the mark it races with.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_q       <= '0;
+      refill_class_q <= '0;
+    end else begin
+      refill_q       <= {refill_q[1:0], refill_i};
+      refill_class_q <= {refill_class_q[1:0], refill_class_i};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dry_valid_q <= '0;
+      dry_page_q  <= '0;
+      dry_class_q <= '0;
+      dry_skip_q  <= 1'b0;
+    end else if (!running) begin
+      dry_valid_q <= '0;
+      dry_skip_q  <= 1'b0;
+    end else begin
+      dry_skip_q <= |dry_hit;
+
+      if (dry_i && dry_known == '0 && dry_free_found) begin
+        dry_valid_q[dry_free] <= 1'b1;
+        dry_page_q[dry_free]  <= dry_page_i;
+        dry_class_q[dry_free] <= dry_class_i;
+      end
+
+      for (int i = 0; i < DryEntries; i++) begin
+        if (peek_used && dry_hit[i]) dry_valid_q[i] <= 1'b0;
+        if (refill_q[2] && dry_class_q[i] == refill_class_q[2]) dry_valid_q[i] <= 1'b0;
+      end
+    end
+  end
 
   // The hand moves on after every step that is not a revisit
   assign chosen = (meta_rsp_i.status == MetaStatOk) && running && !background_full_i &&
@@ -108,38 +153,13 @@ module mtc_migrate_sweep
 
   assign wrap = advance && (next_hand >= cfg_i.page_count);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dry_mark_q  <= '0;
-      dry_turns_q <= '0;
-    end else if (!running) begin
-      dry_mark_q  <= '0;
-      dry_turns_q <= '0;
-    end else begin
-      for (int c = 1; c < NumClasses; c++) begin
-        if (wrap && dry_mark_q[c] != '0) dry_turns_q[c] <= dry_turns_q[c] + 1'b1;
-        if (peek_used) dry_mark_q[c][page_index] <= 1'b0;
-
-        if (dry_i && dry_class_i == ClassW'(c)) begin
-          dry_mark_q[c][dry_index_i] <= 1'b1;
-        end
-
-        // A slot back in the class, or the turn limit, clears the class
-        if ((refill_i && refill_class_i == ClassW'(c)) || dry_turns_q[c] == DryTurnW'(DryTurns)) begin
-          dry_mark_q[c]  <= '0;
-          dry_turns_q[c] <= '0;
-        end
-      end
-    end
-  end
-
   assign running = cfg_i.enable && cfg_i.migrate_enable && (cfg_i.page_count != 0);
   assign seen = meta_rsp_i.fields;
   assign next_hand = {1'b0, hand_q} + 1'b1;
   assign hand_wrapped = (PageCountW'(hand_q) >= cfg_i.page_count) ? '0 : hand_q;
 
   assign demote  = (seen.state == PageNear) && !seen.referenced && !seen.incompressible &&
-                   !dry_skip && (free_frames_i < cfg_i.low_watermark);
+                   !dry_skip_q && (free_frames_i < cfg_i.low_watermark);
   assign promote = (seen.state == PageFar) && seen.referenced &&
                    (free_frames_i > cfg_i.high_watermark);
 
