@@ -109,19 +109,19 @@ Open weaknesses
        per-class compare. Placement can take the margin away, in which case
        the request side needs its own copy of the refill class register.
    * - Migration timing
-     - ``mtc_migrate`` meets 2,500 ps with 307 ps to spare before placement
+     - ``mtc_migrate`` meets 2,500 ps with 313 ps to spare before placement
        (``make synth MTC_UNIT=mtc_migrate``), with the cap's reservation at
-       the sweep, two demotions on the compressor and the sweep's dry marks.
+       the sweep, two demotions on the compressor and the sweep's dry page
+       table.
        The worst path runs from the ``comp_beat_i`` port through the far
        write FIFO to ``comp_beat_ready_o``, so it is an input-to-output path
        under the unit's 40% port budget. The unit has not been placed.
-   * - Dry marks
-     - The sweep clears the dry marks of a class after four turns of the
-       hand, which bounds how long a page 128 pages away from a dry one is
-       passed over. With only 128 pages a turn is short, so dry pages are
-       compressed again every few thousand cycles. In the 30,000-cycle quiet
-       phase of ``top_empty_ring_storm`` 47 of the 50 demotions ended at
-       ``EMPTY_RING``, and both classes still filled every slot.
+   * - Dry page table
+     - The sweep remembers at most 16 dry pages. Beyond that, the pages
+       left out are compressed again on every turn that reaches them, and
+       with three background jobs busy the hand can still pass over pages of
+       other classes while it waits for a job slot. The table has been
+       exercised only by ``top_empty_ring_storm`` with 128 pages.
    * - Compressor drops
      - The match finder drops hits while it trails the scan, which costs
        compression on dense pages. Over the corpus 24 pages that
@@ -254,8 +254,9 @@ Open weaknesses
      - The metadata flags in a register file with their stage 0 bypass, the
        decoder start withdraw on preemption, the cap's reservation at the
        sweep with frame writes in the near-port round robin, the second
-       demotion on the compressor and the sweep's dry marks came after the
-       last independent review and have not been reviewed in the same way.
+       demotion on the compressor and the sweep's dry page table came after
+       the last independent review and have not been reviewed in the same
+       way.
    * - Repeated tracker code
      - The read and write trackers declare the same staging struct and decode
        their bursts the same way (``mtc_host_read.sv`` and

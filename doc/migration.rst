@@ -192,30 +192,33 @@ Dry classes
 
 The class of a page is known only after its compression, so every demotion
 that ends at ``EMPTY_RING`` has cost a full compression. If the sweep kept
-picking such pages, a dry class would take the compressor away from the
-classes that still have slots. We avoid this with dry marks in the sweep,
-one bit per class for each of 128 page indices (the low 7 bits of the page
-number). A demotion that ends at ``EMPTY_RING`` sets the mark of its page in
-its class, and the sweep does not demote a page whose index is marked in any
-class. The marks are cleared in these cases:
+picking such pages, a dry class would take the compressor and the background
+job slots away from the classes that still have slots. We avoid this with a
+table of dry pages in the sweep. It has 16 entries, each holding a page
+number and its class. A demotion that ends at ``EMPTY_RING`` enters its page
+while an entry is free, and the sweep does not demote a page that is in the
+table. An entry is removed in these cases:
 
-* all marks of a class, when one of its slots is freed to the allocator (by
-  a promotion, an aborted or failed demotion or a ``RELEASE``),
-* the marks of a page's index, when the sweep finds that page referenced,
-  because a page that was used may pack to another class now,
-* all marks of a class, once the hand has wrapped four times while the class
-  held marks,
-* every mark, while the sweep is stopped by ``ENABLE`` or
-  ``MIGRATE_ENABLE``.
+* a slot of its class is freed to the allocator (by a promotion, an aborted
+  or failed demotion or a ``RELEASE``), which removes every entry of that
+  class,
+* the sweep finds the page referenced, because a page that was used may pack
+  to another class now,
+* the sweep is stopped by ``ENABLE`` or ``MIGRATE_ENABLE``, which empties the
+  table.
 
 For example, with class 1 dry and class 2 short of two slots, each dry
-class-1 page is compressed once, and the hand then passes it over and
-reaches the class-2 pages at the rate of the peeks. When a promotion frees a
-class-1 slot, all class-1 pages become candidates again.
+class-1 page is compressed once and then passed over, so the background jobs
+go to the class-2 pages on the next turn. When a promotion frees a class-1
+slot, all class-1 pages become candidates again.
 
-Pages 128 apart share their marks, so a cold page can be passed over because
-of another class for at most four turns of the hand. The marks only decide
-which pages the sweep picks. A started demotion ends as before.
+A free that reaches the allocator while a request of the same class is being
+answered may not be counted in that answer. The sweep therefore applies a
+freed slot to the table three cycles late, so it always removes a page
+entered by such an answer. With more than 16 dry pages the pages left out
+are tried again each time the hand reaches them, as without the table. The
+table only decides which pages the sweep picks. A started demotion ends as
+before.
 
 The commit of a demotion is one conditional metadata operation. A host write
 that reaches the page before it sets the abort flag, and the commit then
