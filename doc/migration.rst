@@ -73,8 +73,10 @@ its frame and packs into the other half. It gets its own result when the
 first one releases the compressor, and only then allocates its slot and
 writes its stream. A slow far port therefore holds back the commits but not
 the next compression. For example, with far AWREADY held low for 3,000
-cycles from the first frame read, the second demotion reads its frame about
-600 cycles after the first one, not after the first stream's last B.
+cycles from the first frame read, the second demotion reads its frame 620
+cycles after the first one, not after the first stream's last B, and the
+later demotions follow every 620 to 650 cycles (``make test``,
+``top_demote_far_stall``).
 
 No third demotion is granted while one waits behind the first, so the
 encoder always has a free half. The watchdog of the second demotion starts
