@@ -131,7 +131,9 @@ module mtc_migrate_sweep
     end else begin
       dry_skip_q <= |dry_hit;
 
-      if (dry_i && dry_known == '0 && dry_free_found) begin
+      // A page is not entered in the cycle its class is cleared
+      if (dry_i && dry_known == '0 && dry_free_found &&
+          !(refill_q[2] && refill_class_q[2] == dry_class_i)) begin
         dry_valid_q[dry_free] <= 1'b1;
         dry_page_q[dry_free]  <= dry_page_i;
         dry_class_q[dry_free] <= dry_class_i;
