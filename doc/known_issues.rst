@@ -109,13 +109,14 @@ Open weaknesses
        per-class compare. Placement can take the margin away, in which case
        the request side needs its own copy of the refill class register.
    * - Migration timing
-     - ``mtc_migrate`` meets 2,500 ps with 313 ps to spare before placement
+     - ``mtc_migrate`` meets 2,500 ps with 281 ps to spare before placement
        (``make synth MTC_UNIT=mtc_migrate``), with the cap's reservation at
        the sweep, two demotions on the compressor and the sweep's dry page
-       table.
-       The worst path runs from the ``comp_beat_i`` port through the far
-       write FIFO to ``comp_beat_ready_o``, so it is an input-to-output path
-       under the unit's 40% port budget. The unit has not been placed.
+       table. The worst path runs from the ``comp_beat_i`` port through the
+       far write FIFO to ``comp_beat_ready_o``, an input-to-output path under
+       the unit's 40% port budget. Its slack was 307, 313 and 281 ps in three
+       runs while only the sweep and the compressor grant changed, so the
+       mapping moves it by some 30 ps. The unit has not been placed.
    * - Dry page table
      - The sweep remembers at most 16 dry pages. Beyond that, the pages
        left out are compressed again on every turn that reaches them, and
