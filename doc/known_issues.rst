@@ -29,9 +29,10 @@ Missed targets
        same two codes in the log (``cp_logged`` bins 12 and 22), a host
        lookup answered as failed (``c_meta_failed``), a migration request
        told to retry on a lock (``cg_retry.cp_migrate.locked``) and the
-       empty-ring event (``c_empty_ring``), which only
-       ``top_empty_ring_storm`` raises and a failing test writes no coverage
-       data. The bins count in order of the values they list.
+       empty-ring event (``c_empty_ring``). Only ``top_empty_ring_storm``
+       raises that event, and it failed in that run, so it wrote no coverage
+       data. The test passes now, but ``make coverage`` has not been run
+       again. The bins count in order of the values they list.
 
 Failing tests
 -------------
@@ -42,29 +43,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_empty_ring_storm``
-     - Classes 1 and 2 are given 3 and 4 slots, and the test expects every
-       slot in use by the end of its quiet phase. With the compressor that
-       keeps the scan rate, class 2 ends with 2 of its 4 slots on seed 1
-       (and fails likewise on seeds 3 and 4, passes on 2 and 5), because
-       after the hand wraps the sweep keeps choosing class-1 pages, whose
-       ring is dry, and each of those costs a compression before it aborts.
-       No slot is lost: a 120,000-cycle quiet phase brings class 2 to 3
-       slots. The specification sets no rule on how the sweep shares its
-       turns between classes, so either such a rule is added or the test's
-       expectation changes.
-   * - ``top_demote_far_stall``
-     - The far tier holds AWREADY low for 3,000 cycles from the first
-       demotion's frame read, with 15 compressible pages NEAR below the low
-       watermark. No second demotion starts its frame read until the first
-       stream's last far B, and demotions run one at a time also without the
-       stall (a frame read about every 700 to 850 cycles). A slow far port
-       therefore holds the compressor, although a finished stream should wait
-       in its output half while the next page packs into the other (see the
-       compressor section of the architecture notes). Every job ends within
-       ``JOB_TIMEOUT`` and all data is correct. The page time seen at the
-       ports, from the first frame line to the stream's first far AWVALID, is
-       596 cycles median and 641 at most.
    * - ``comp_synthetic_rate``
      - Literals are packed only once the match that ends their run has been
        found, at 16 bytes a cycle, so a long literal run that ends late in
@@ -123,10 +101,20 @@ Open weaknesses
        per-class compare. Placement can take the margin away, in which case
        the request side needs its own copy of the refill class register.
    * - Migration timing
-     - ``mtc_migrate`` met 2,500 ps with 313 ps to spare before placement
-       (``make synth MTC_UNIT=mtc_migrate``) before the bandwidth cap took
-       its reservation at the sweep and its depth cut. The changed unit has
-       not been synthesized again.
+     - ``mtc_migrate`` meets 2,500 ps with 281 ps to spare before placement
+       (``make synth MTC_UNIT=mtc_migrate``), with the cap's reservation at
+       the sweep, two demotions on the compressor and the sweep's dry page
+       table. The worst path runs from the ``comp_beat_i`` port through the
+       far write FIFO to ``comp_beat_ready_o``, an input-to-output path under
+       the unit's 40% port budget. Its slack was 307, 313 and 281 ps in three
+       runs while only the sweep and the compressor grant changed, so the
+       mapping moves it by some 30 ps. The unit has not been placed.
+   * - Dry page table
+     - The sweep remembers at most 16 dry pages. Beyond that, the pages
+       left out are compressed again on every turn that reaches them, and
+       with three background jobs busy the hand can still pass over pages of
+       other classes while it waits for a job slot. The table has been
+       exercised only by ``top_empty_ring_storm`` with 128 pages.
    * - Compressor drops
      - The match finder drops hits while it trails the scan, which costs
        compression on dense pages. Over the corpus 24 pages that
@@ -253,8 +241,9 @@ Open weaknesses
      - The metadata flags in register files (with their stage 0 bypass, the
        per-word clear and the scan copy), the metadata timing changes, the
        decoder start withdraw on preemption, the cap's reservation at the
-       sweep with frame writes in the near-port round robin, and the decoder
-       planner with four sequences a beat (design review row R3-7) came after
+       sweep with frame writes in the near-port round robin, the decoder
+       planner with four sequences a beat (design review row R3-7), the
+       second demotion on the compressor and the sweep's dry page table came after
        the last independent review and have not been reviewed in the same
        way.
    * - Repeated tracker code

@@ -62,6 +62,30 @@ background promotion. Its decode is aborted, its frame is freed, the page
 stays FAR and unlocked, and ``PREEMPT`` counts it. At most one background
 promotion is being preempted at a time.
 
+Demotions on the compressor
+---------------------------
+
+The compressor holds at most two demotions. The first one owns it from its
+frame reads until it commits or fails, and its finished stream waits in one
+half of the output buffer while its far writes run. As soon as the first
+demotion has its result, the next demotion that wants the compressor reads
+its frame and packs into the other half. It gets its own result when the
+first one releases the compressor, and only then allocates its slot and
+writes its stream. A slow far port therefore holds back the commits but not
+the next compression. For example, with far AWREADY held low for 3,000
+cycles from the first frame read, the second demotion reads its frame 620
+cycles after the first one, not after the first stream's last B, and the
+later demotions follow every 620 to 650 cycles (``make test``,
+``top_demote_far_stall``).
+
+No third demotion is granted while one waits behind the first, so the
+encoder always has a free half. The watchdog of the second demotion starts
+at its grant, so its ``JOB_TIMEOUT`` also covers the wait for the first one.
+If the second demotion fails before it moves up (a near SLVERR on its frame
+or its watchdog), it ends at once with its error, and the compressor is
+flushed only when the first demotion releases it. The first stream is never
+cut short by the job behind it.
+
 Bandwidth cap
 -------------
 
@@ -163,9 +187,40 @@ its bump pointer are all empty and no freed slot is on its way back (see the
 allocator section). During a demotion storm that uses up a class, every
 further demotion of that class ends at ``EMPTY_RING`` with its page left NEAR
 and its frame still in use, and the compressor is released at once. Nothing
-waits for a slot, so no job hangs on an empty class. The sweep finds the page
-again on a later turn, and demotions of the class resume as soon as a
-promotion or a release frees one of its slots.
+waits for a slot, so no job hangs on an empty class.
+
+Dry classes
+-----------
+
+The class of a page is known only after its compression, so every demotion
+that ends at ``EMPTY_RING`` has cost a full compression. If the sweep kept
+picking such pages, a dry class would take the compressor and the background
+job slots away from the classes that still have slots. We avoid this with a
+table of dry pages in the sweep. It has 16 entries, each holding a page
+number and its class. A demotion that ends at ``EMPTY_RING`` enters its page
+while an entry is free, and the sweep does not demote a page that is in the
+table. An entry is removed in these cases:
+
+* a slot of its class is freed to the allocator (by a promotion, an aborted
+  or failed demotion or a ``RELEASE``), which removes every entry of that
+  class,
+* the sweep finds the page referenced, because a page that was used may pack
+  to another class now,
+* the sweep is stopped by ``ENABLE`` or ``MIGRATE_ENABLE``, which empties the
+  table.
+
+For example, with class 1 dry and class 2 short of two slots, each dry
+class-1 page is compressed once and then passed over, so the background jobs
+go to the class-2 pages on the next turn. When a promotion frees a class-1
+slot, all class-1 pages become candidates again.
+
+A free that reaches the allocator while a request of the same class is being
+answered may not be counted in that answer. The sweep therefore applies a
+freed slot to the table three cycles late, so it always removes a page
+entered by such an answer. With more than 16 dry pages the pages left out
+are tried again each time the hand reaches them, as without the table. The
+table only decides which pages the sweep picks. A started demotion ends as
+before.
 
 The commit of a demotion is one conditional metadata operation. A host write
 that reaches the page before it sets the abort flag, and the commit then

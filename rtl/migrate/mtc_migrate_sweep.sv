@@ -2,7 +2,8 @@
 // its reference bit when it is NEAR, and may lock it for a demotion or a
 // background promotion depending on the free-frame watermarks. The sweep
 // takes the job's bandwidth reservation before the lock, so a locked page
-// never waits for the cap.
+// never waits for the cap. A page whose demotion found its class dry is
+// passed over until that class gets a slot back or the page is used again.
 module mtc_migrate_sweep
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
@@ -13,6 +14,13 @@ module mtc_migrate_sweep
     input logic       [FrameCountW-1:0] free_frames_i,
     input logic                         background_full_i,
     input meta_wake_t                   meta_wake_i,
+
+    // demotions that found their class dry, and slots given back
+    input logic              dry_i,
+    input logic [ PageW-1:0] dry_page_i,
+    input logic [ClassW-1:0] dry_class_i,
+    input logic              refill_i,
+    input logic [ClassW-1:0] refill_class_i,
 
     // bandwidth reservation of the next job
     input  logic reserve_ok_i,
@@ -27,6 +35,8 @@ module mtc_migrate_sweep
 
   localparam int unsigned MissSlots = 4;
   localparam int unsigned MissSlotW = $clog2(MissSlots);
+  localparam int unsigned DryEntries = 16;
+  localparam int unsigned DryPickW = $clog2(DryEntries);
 
   typedef enum logic [2:0] {
     SwWait,
@@ -37,31 +47,113 @@ module mtc_migrate_sweep
     SwLockWait
   } sweep_state_e;
 
-  sweep_state_e                            state_q;
-  logic         [    PageW-1:0]            hand_q;
-  logic         [    PageW-1:0]            page_q;
-  logic                                    revisiting_q;
-  logic         [         15:0]            interval_q;
-  logic                                    enabled_q;
-  page_state_e                             expect_q;
-  job_kind_e                               kind_q;
-  logic         [MissSlots-1:0]            miss_valid_q;
-  logic         [MissSlots-1:0]            miss_filled_q;
-  logic         [MissSlots-1:0][PageW-1:0] miss_page_q;
-  logic         [MissSlots-1:0][     15:0] miss_timer_q;
+  sweep_state_e                              state_q;
+  logic         [     PageW-1:0]             hand_q;
+  logic         [     PageW-1:0]             page_q;
+  logic                                      revisiting_q;
+  logic         [          15:0]             interval_q;
+  logic                                      enabled_q;
+  page_state_e                               expect_q;
+  job_kind_e                                 kind_q;
+  logic         [ MissSlots-1:0]             miss_valid_q;
+  logic         [ MissSlots-1:0]             miss_filled_q;
+  logic         [ MissSlots-1:0][ PageW-1:0] miss_page_q;
+  logic         [ MissSlots-1:0][      15:0] miss_timer_q;
 
-  logic                                    running;
-  logic                                    demote;
-  logic                                    promote;
-  logic         [      PageW:0]            next_hand;
-  logic         [    PageW-1:0]            hand_wrapped;
-  logic                                    missed;
-  logic                                    step;
-  logic                                    revisit_found;
-  logic         [MissSlotW-1:0]            revisit_slot;
-  logic                                    miss_full;
-  logic         [MissSlotW-1:0]            free_slot;
-  meta_fields_t                            seen;
+  logic                                      running;
+  logic                                      demote;
+  logic                                      promote;
+  logic         [       PageW:0]             next_hand;
+  logic         [     PageW-1:0]             hand_wrapped;
+  logic                                      missed;
+  logic                                      step;
+  logic                                      revisit_found;
+  logic         [ MissSlotW-1:0]             revisit_slot;
+  logic                                      miss_full;
+  logic         [ MissSlotW-1:0]             free_slot;
+  meta_fields_t                              seen;
+
+  // Dry pages, each with its class. A page is entered only while an entry is
+  // free, so with more dry pages than entries the rest are tried on every turn.
+  logic         [DryEntries-1:0]             dry_valid_q;
+  logic         [DryEntries-1:0][ PageW-1:0] dry_page_q;
+  logic         [DryEntries-1:0][ClassW-1:0] dry_class_q;
+  logic                                      dry_skip_q;
+  logic         [DryEntries-1:0]             dry_hit;
+  logic         [DryEntries-1:0]             dry_known;
+  logic                                      dry_free_found;
+  logic         [  DryPickW-1:0]             dry_free;
+  logic         [           2:0]             refill_q;
+  logic         [           2:0][ClassW-1:0] refill_class_q;
+  logic                                      chosen;
+  logic                                      advance;
+  logic                                      wrap;
+  logic                                      peek_used;
+
+  always_comb begin
+    dry_free_found = 1'b0;
+    dry_free       = '0;
+    for (int i = DryEntries - 1; i >= 0; i--) begin
+      dry_hit[i]   = dry_valid_q[i] && (dry_page_q[i] == page_q);
+      dry_known[i] = dry_valid_q[i] && (dry_page_q[i] == dry_page_i);
+      if (!dry_valid_q[i]) begin
+        dry_free_found = 1'b1;
+        dry_free       = DryPickW'(i);
+      end
+    end
+  end
+
+  assign peek_used = (state_q == SwPeekWait) && meta_rsp_i.valid &&
+                     (meta_rsp_i.status == MetaStatOk) && seen.referenced;
+
+  // The allocator may answer empty for a class while one of its frees is
+  // still in flight, so a refill clears the class three cycles late and
+  // never ahead of the mark it races with.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refill_q       <= '0;
+      refill_class_q <= '0;
+    end else begin
+      refill_q       <= {refill_q[1:0], refill_i};
+      refill_class_q <= {refill_class_q[1:0], refill_class_i};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dry_valid_q <= '0;
+      dry_page_q  <= '0;
+      dry_class_q <= '0;
+      dry_skip_q  <= 1'b0;
+    end else if (!running) begin
+      dry_valid_q <= '0;
+      dry_skip_q  <= 1'b0;
+    end else begin
+      dry_skip_q <= |dry_hit;
+
+      // A page is not entered in the cycle its class is cleared
+      if (dry_i && dry_known == '0 && dry_free_found &&
+          !(refill_q[2] && refill_class_q[2] == dry_class_i)) begin
+        dry_valid_q[dry_free] <= 1'b1;
+        dry_page_q[dry_free]  <= dry_page_i;
+        dry_class_q[dry_free] <= dry_class_i;
+      end
+
+      for (int i = 0; i < DryEntries; i++) begin
+        if (peek_used && dry_hit[i]) dry_valid_q[i] <= 1'b0;
+        if (refill_q[2] && dry_class_q[i] == refill_class_q[2]) dry_valid_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  // The hand moves on after every step that is not a revisit
+  assign chosen = (meta_rsp_i.status == MetaStatOk) && running && !background_full_i &&
+                  (demote || promote);
+  assign advance = !revisiting_q && (((state_q == SwPeekWait) && meta_rsp_i.valid && !chosen) ||
+                                     ((state_q == SwReserve) && !running) ||
+                                     ((state_q == SwLockWait) && meta_rsp_i.valid));
+
+  assign wrap = advance && (next_hand >= cfg_i.page_count);
 
   assign running = cfg_i.enable && cfg_i.migrate_enable && (cfg_i.page_count != 0);
   assign seen = meta_rsp_i.fields;
@@ -69,7 +161,7 @@ module mtc_migrate_sweep
   assign hand_wrapped = (PageCountW'(hand_q) >= cfg_i.page_count) ? '0 : hand_q;
 
   assign demote  = (seen.state == PageNear) && !seen.referenced && !seen.incompressible &&
-                   (free_frames_i < cfg_i.low_watermark);
+                   !dry_skip_q && (free_frames_i < cfg_i.low_watermark);
   assign promote = (seen.state == PageFar) && seen.referenced &&
                    (free_frames_i > cfg_i.high_watermark);
 
@@ -179,16 +271,12 @@ module mtc_migrate_sweep
 
         SwPeekWait: begin
           if (meta_rsp_i.valid) begin
-            if (meta_rsp_i.status == MetaStatOk && running && !background_full_i &&
-                (demote || promote)) begin
+            if (chosen) begin
               expect_q <= seen.state;
               kind_q   <= demote ? JobDemote : JobPromoteBg;
               state_q  <= SwReserve;
             end else begin
               state_q <= SwWait;
-              if (!revisiting_q) begin
-                hand_q <= (next_hand >= cfg_i.page_count) ? '0 : next_hand[PageW-1:0];
-              end
             end
           end
         end
@@ -197,9 +285,6 @@ module mtc_migrate_sweep
         SwReserve: begin
           if (!running) begin
             state_q <= SwWait;
-            if (!revisiting_q) begin
-              hand_q <= (next_hand >= cfg_i.page_count) ? '0 : next_hand[PageW-1:0];
-            end
           end else if (reserve_ok_i) begin
             state_q <= SwLock;
           end
@@ -210,16 +295,13 @@ module mtc_migrate_sweep
         end
 
         SwLockWait: begin
-          if (meta_rsp_i.valid) begin
-            state_q <= SwWait;
-            if (!revisiting_q) begin
-              hand_q <= (next_hand >= cfg_i.page_count) ? '0 : next_hand[PageW-1:0];
-            end
-          end
+          if (meta_rsp_i.valid) state_q <= SwWait;
         end
 
         default: state_q <= SwWait;
       endcase
+
+      if (advance) hand_q <= wrap ? '0 : next_hand[PageW-1:0];
     end
   end
 
