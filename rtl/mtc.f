@@ -12,6 +12,7 @@ rtl/common/mtc_secded_dec.sv
 rtl/common/mtc_near_arb_pick.sv
 rtl/common/mtc_near_arb.sv
 rtl/host/mtc_host_burst.sv
+rtl/host/mtc_host_decode.sv
 rtl/host/mtc_host_step.sv
 rtl/host/mtc_host_pick.sv
 rtl/host/mtc_host_oldest.sv

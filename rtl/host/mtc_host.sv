@@ -92,6 +92,9 @@ module mtc_host
   logic      [        LineW-1:0]             rd_new_last;
   logic                                      rd_pending_valid;
   logic      [     ReadTagW-1:0]             rd_pending_tag;
+  logic      [        PageW-1:0]             rd_pending_page;
+  logic      [        LineW-1:0]             rd_pending_first;
+  logic      [        LineW-1:0]             rd_pending_last;
   logic                                      rd_issue;
   meta_rsp_t                                 rd_rsp;
   logic                                      rd_err;
@@ -115,7 +118,11 @@ module mtc_host
   logic      [        PageW-1:0]             wr_new_page;
   logic      [        LineW-1:0]             wr_new_first;
   logic      [        LineW-1:0]             wr_new_last;
-  logic      [WriteTrackers-1:0]             wr_pending;
+  logic                                      wr_pending_valid;
+  logic      [    WriteTagW-1:0]             wr_pending_tag;
+  logic      [        PageW-1:0]             wr_pending_page;
+  logic      [        LineW-1:0]             wr_pending_first;
+  logic      [        LineW-1:0]             wr_pending_last;
   logic                                      wr_issue;
   meta_rsp_t                                 wr_rsp;
   logic                                      wr_err_slverr;
@@ -130,7 +137,7 @@ module mtc_host
   logic                                      wr_stage_valid;
   logic                                      wr_alloc_any;
   logic                                      read_older_q;
-  logic      [     MetaTagW-2:0]             issue_tag;
+  logic      [     ReadTagW-1:0]             issue_tag;
 
   always_comb begin
     rd_rsp       = meta_rsp_i;
@@ -181,8 +188,11 @@ module mtc_host
       .new_last_o      (rd_new_last),
       .pending_valid_o (rd_pending_valid),
       .pending_tag_o   (rd_pending_tag),
+      .pending_page_o  (rd_pending_page),
+      .pending_first_o (rd_pending_first),
+      .pending_last_o  (rd_pending_last),
       .issue_i         (rd_issue),
-      .issue_tag_i     (issue_tag[ReadTagW-1:0]),
+      .issue_tag_i     (issue_tag),
       .meta_rsp_i      (rd_rsp),
       .meta_wake_i     (meta_wake_i),
       .tick_i          (tick),
@@ -240,7 +250,11 @@ module mtc_host
       .new_page_o         (wr_new_page),
       .new_first_o        (wr_new_first),
       .new_last_o         (wr_new_last),
-      .lookup_pending_o   (wr_pending),
+      .pending_valid_o    (wr_pending_valid),
+      .pending_tag_o      (wr_pending_tag),
+      .pending_page_o     (wr_pending_page),
+      .pending_first_o    (wr_pending_first),
+      .pending_last_o     (wr_pending_last),
       .issue_i            (wr_issue),
       .issue_tag_i        (issue_tag[WriteTagW-1:0]),
       .meta_rsp_i         (wr_rsp),
@@ -306,91 +320,69 @@ module mtc_host
 
   // Lookup request selection. Replays and hazard-delayed lookups are older
   // than a fresh transaction, so they go first, and reads and writes take
-  // turns within each group. A request that was shown and not taken is shown
-  // again until it is, so the payload stays stable.
-  logic                 held_q;
-  logic                 held_write_q;
-  logic [ MetaTagW-2:0] held_tag_q;
-  logic                 write_turn_q;
-  logic                 wr_pick_valid;
-  logic [WriteTagW-1:0] wr_pick_tag;
-  logic                 pending_any;
-  logic                 pick_write;
-  logic                 issue_valid;
-  logic                 issue_write;
-  logic                 issue_new;
-  logic                 handshake;
+  // turns within each group. A request that was shown and not taken is
+  // registered and shown again until it is, so the payload stays stable.
+  logic      held_q;
+  meta_req_t held_req_q;
+  logic      write_turn_q;
+  logic      pending_any;
+  logic      pick_write;
+  logic      issue_write;
+  logic      handshake;
 
-  mtc_host_pick #(
-      .N(WriteTrackers)
-  ) u_wr_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(wr_pending),
-      .take_i   (handshake && !held_q && pending_any && pick_write),
-      .valid_o  (wr_pick_valid),
-      .index_o  (wr_pick_tag)
-  );
-
-  assign pending_any = rd_pending_valid || wr_pick_valid;
+  assign pending_any = rd_pending_valid || wr_pending_valid;
 
   always_comb begin
     if (pending_any) begin
-      pick_write = wr_pick_valid && (write_turn_q || !rd_pending_valid);
+      pick_write = wr_pending_valid && (write_turn_q || !rd_pending_valid);
     end else begin
       pick_write = wr_new && (write_turn_q || !rd_new);
     end
   end
 
   always_comb begin
-    issue_valid = held_q || pending_any || rd_new || wr_new;
-    issue_write = held_q ? held_write_q : pick_write;
-    issue_new   = !held_q && !pending_any;
-    if (held_q) issue_tag = held_tag_q;
-    else if (pending_any && pick_write) issue_tag = (MetaTagW - 1)'(wr_pick_tag);
-    else if (pending_any) issue_tag = (MetaTagW - 1)'(rd_pending_tag);
-    else if (pick_write) issue_tag = (MetaTagW - 1)'(wr_new_tag);
-    else issue_tag = (MetaTagW - 1)'(rd_new_tag);
-  end
-
-  always_comb begin
     meta_req_o       = '0;
-    meta_req_o.valid = active && issue_valid;
-    meta_req_o.op    = issue_write ? MetaLookupWrite : MetaLookupRead;
-    meta_req_o.tag   = {issue_write, issue_tag};
-    if (issue_new && !issue_write) begin
-      meta_req_o.page       = rd_new_page;
-      meta_req_o.first_line = rd_new_first;
-      meta_req_o.last_line  = rd_new_last;
-    end else if (issue_new) begin
+    meta_req_o.valid = pending_any || rd_new || wr_new;
+    meta_req_o.op    = pick_write ? MetaLookupWrite : MetaLookupRead;
+    if (pending_any && pick_write) begin
+      meta_req_o.tag        = {1'b1, (MetaTagW - 1)'(wr_pending_tag)};
+      meta_req_o.page       = wr_pending_page;
+      meta_req_o.first_line = wr_pending_first;
+      meta_req_o.last_line  = wr_pending_last;
+    end else if (pending_any) begin
+      meta_req_o.tag        = {1'b0, (MetaTagW - 1)'(rd_pending_tag)};
+      meta_req_o.page       = rd_pending_page;
+      meta_req_o.first_line = rd_pending_first;
+      meta_req_o.last_line  = rd_pending_last;
+    end else if (pick_write) begin
+      meta_req_o.tag        = {1'b1, (MetaTagW - 1)'(wr_new_tag)};
       meta_req_o.page       = wr_new_page;
       meta_req_o.first_line = wr_new_first;
       meta_req_o.last_line  = wr_new_last;
-    end else if (!issue_write) begin
-      meta_req_o.page       = rd_page[issue_tag[ReadTagW-1:0]];
-      meta_req_o.first_line = rd_first[issue_tag[ReadTagW-1:0]];
-      meta_req_o.last_line  = rd_last[issue_tag[ReadTagW-1:0]];
     end else begin
-      meta_req_o.page       = wr_page[issue_tag[WriteTagW-1:0]];
-      meta_req_o.first_line = wr_first[issue_tag[WriteTagW-1:0]];
-      meta_req_o.last_line  = wr_last[issue_tag[WriteTagW-1:0]];
+      meta_req_o.tag        = {1'b0, (MetaTagW - 1)'(rd_new_tag)};
+      meta_req_o.page       = rd_new_page;
+      meta_req_o.first_line = rd_new_first;
+      meta_req_o.last_line  = rd_new_last;
     end
+    if (held_q) meta_req_o = held_req_q;
+    meta_req_o.valid = active && meta_req_o.valid;
   end
 
-  assign handshake = meta_req_o.valid && meta_req_ready_i;
-  assign rd_issue  = handshake && !issue_write;
-  assign wr_issue  = handshake && issue_write;
+  assign issue_write = meta_req_o.tag[MetaTagW-1];
+  assign issue_tag   = meta_req_o.tag[ReadTagW-1:0];
+  assign handshake   = meta_req_o.valid && meta_req_ready_i;
+  assign rd_issue    = handshake && !issue_write;
+  assign wr_issue    = handshake && issue_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q       <= 1'b0;
-      held_write_q <= 1'b0;
-      held_tag_q   <= '0;
+      held_req_q   <= '0;
       write_turn_q <= 1'b0;
     end else begin
-      held_q       <= meta_req_o.valid && !meta_req_ready_i;
-      held_write_q <= issue_write;
-      held_tag_q   <= issue_tag;
+      held_q     <= meta_req_o.valid && !meta_req_ready_i;
+      held_req_q <= meta_req_o;
       if (handshake && !held_q) write_turn_q <= !issue_write;
     end
   end
@@ -558,7 +550,7 @@ module mtc_host
     rd_older_same_id = 1'b0;
     for (int i = 0; i < ReadTrackers; i++) begin
       if (u_read.entry_q[i].state != u_read.RdFree && ReadTagW'(i) != rd_start_tag
-          && u_read.entry_q[i].id == u_read.entry_q[rd_start_tag].id
+          && u_read.fixed_q[i].txn.id == u_read.fixed_q[rd_start_tag].txn.id
           && StampW'(rd_stamp_q[rd_start_tag] - rd_stamp_q[i]) < StampW'(1 << (StampW - 1))) begin
         rd_older_same_id = 1'b1;
       end
@@ -566,7 +558,7 @@ module mtc_host
     wr_older_same_id = 1'b0;
     for (int i = 0; i < WriteTrackers; i++) begin
       if (u_write.entry_q[i].state != u_write.WrFree && WriteTagW'(i) != wr_answer_tag
-          && u_write.entry_q[i].id == u_write.entry_q[wr_answer_tag].id
+          && u_write.fixed_q[i].id == u_write.fixed_q[wr_answer_tag].id
           && StampW'(wr_stamp_q[wr_answer_tag] - wr_stamp_q[i]) < StampW'(1 << (StampW - 1))) begin
         wr_older_same_id = 1'b1;
       end

@@ -55,6 +55,9 @@ module mtc_host_read
     output logic       [   LineW-1:0] new_last_o,
     output logic                      pending_valid_o,
     output logic       [ReadTagW-1:0] pending_tag_o,
+    output logic       [   PageW-1:0] pending_page_o,
+    output logic       [   LineW-1:0] pending_first_o,
+    output logic       [   LineW-1:0] pending_last_o,
     input  logic                      issue_i,
     input  logic       [ReadTagW-1:0] issue_tag_i,
     input  meta_rsp_t                 meta_rsp_i,
@@ -83,76 +86,42 @@ module mtc_host_read
     RdNoData
   } rd_state_e;
 
+  // Fields fixed at allocation
+  typedef struct packed {
+    host_txn_t         txn;
+    logic [LineW-1:0]  base;
+    logic [LineW-1:0]  start_slot;
+    logic [ReadTagW:0] seq;
+  } rd_fixed_t;
+
   typedef struct packed {
     rd_state_e                state;
-    logic [HostIdW-1:0]       id;
-    logic [PageW-1:0]         page;
     logic [FrameW-1:0]        frame;
-    logic [LineW-1:0]         first;
-    logic [LineW-1:0]         last;
-    logic [LineCountW-1:0]    count;
-    logic [LineW-1:0]         base;
-    logic [LineW-1:0]         start_slot;
     logic [LineW-1:0]         near_slot;
     logic [LineCountW-1:0]    lines_in;
-    logic [11:0]              addr;
-    logic [11:0]              wrap_mask;
-    logic [2:0]               size;
-    logic                     fixed;
-    logic [7:0]               len;
     axi_resp_e                resp;
     logic                     poison;
     logic                     has_pred;
     logic [ReadTagW-1:0]      pred;
     logic                     is_tail;
-    logic [ReadTagW:0]        seq;
+    logic                     started;
     logic                     start_in;
     logic                     data_done;
     logic                     err_sent;
     logic [WriteTrackers-1:0] deps;
   } rd_entry_t;
 
-  typedef struct packed {
-    logic                  valid;
-    logic [HostIdW-1:0]    id;
-    logic [PageW-1:0]      page;
-    logic [11:0]           addr;
-    logic [11:0]           wrap_mask;
-    logic [2:0]            size;
-    logic                  fixed;
-    logic [7:0]            len;
-    logic [LineW-1:0]      first;
-    logic [LineW-1:0]      last;
-    logic [LineW-1:0]      start;
-    logic [LineCountW-1:0] count;
-  } rd_stage_t;
-
+  rd_fixed_t [ReadTrackers-1:0] fixed_q;
   rd_entry_t [ReadTrackers-1:0] entry_q;
   rd_entry_t [ReadTrackers-1:0] entry_d;
-  rd_stage_t                    stage_q;
-  rd_stage_t                    stage_d;
-  rd_stage_t                    decoded;
+  logic                         stage_valid_q;
+  host_txn_t                    stage_q;
+  host_txn_t                    decoded;
 
-  // AR decode
-  mtc_host_burst u_ar_burst (
-      .addr_i      (ar_i.addr[11:0]),
-      .len_i       (ar_i.len),
-      .size_i      (ar_i.size),
-      .burst_i     (ar_i.burst),
-      .size_o      (decoded.size),
-      .fixed_o     (decoded.fixed),
-      .wrap_mask_o (decoded.wrap_mask),
-      .first_line_o(decoded.first),
-      .last_line_o (decoded.last),
-      .start_line_o(decoded.start),
-      .line_count_o(decoded.count)
+  mtc_host_decode u_decode (
+      .ax_i (ar_i),
+      .txn_o(decoded)
   );
-
-  assign decoded.valid = 1'b1;
-  assign decoded.id    = ar_i.id;
-  assign decoded.page  = ar_i.addr[HostAddrW-1:12];
-  assign decoded.addr  = ar_i.addr[11:0];
-  assign decoded.len   = ar_i.len;
 
   // Allocation
   logic                         alloc;
@@ -163,6 +132,7 @@ module mtc_host_read
   logic     [   LineCountW-1:0] slot_free_run;
   logic                         alloc_decerr;
   logic                         alloc_disabled;
+  logic                         alloc_waits;
   logic     [WriteTrackers-1:0] alloc_deps;
   logic                         pred_found;
   logic     [     ReadTagW-1:0] pred_tag;
@@ -196,6 +166,7 @@ module mtc_host_read
   logic                         release_valid;
   logic     [     ReadTagW-1:0] release_tag;
   logic     [ ReadTrackers-1:0] r_eligible;
+  logic                         pick_take;
   logic                         slot_write;
   logic     [        LineW-1:0] slot_write_index;
   logic                         slot_write_poison;
@@ -220,11 +191,10 @@ module mtc_host_read
     end
   end
 
-  assign alloc = stage_q.valid && tracker_free && (stage_q.count <= slot_free_run) && !hold_i;
-  assign stage_valid_o = stage_q.valid;
-  assign ar_ready_o = active_i && (!stage_q.valid || alloc);
+  assign alloc = stage_valid_q && tracker_free && (stage_q.count <= slot_free_run) && !hold_i;
+  assign stage_valid_o = stage_valid_q;
+  assign ar_ready_o = active_i && (!stage_valid_q || alloc);
   assign ar_taken = ar_valid_i && ar_ready_o;
-  assign stage_d = ar_taken ? decoded : (alloc ? '0 : stage_q);
 
   // A disabled block answers SLVERR even outside the page count
   assign alloc_decerr = cfg_i.enable && ({1'b0, stage_q.page} >= cfg_i.page_count);
@@ -232,13 +202,14 @@ module mtc_host_read
 
   // Older overlapping writes. The AR is compared with every write tracker in
   // its handshake cycle, and the staged set is kept up to date from then on,
-  // so the allocation cycle only masks finished writes and compares the one
-  // write allocated with it. Writes allocated while the AR waits are older,
-  // because the stages allocate in handshake order.
+  // so the allocation cycle only compares the one write allocated with it.
+  // Writes allocated while the AR waits are older, because the stages
+  // allocate in handshake order.
   logic [WriteTrackers-1:0] accept_deps;
   logic [WriteTrackers-1:0] stage_deps_q;
   logic [WriteTrackers-1:0] stage_deps_d;
   logic [WriteTrackers-1:0] staged_deps;
+  logic [WriteTrackers-1:0] alloc_write;
 
   always_comb begin
     accept_deps = '0;
@@ -257,43 +228,69 @@ module mtc_host_read
   end
 
   always_comb begin
-    staged_deps = stage_deps_q & ~wr_done_i;
+    alloc_write = '0;
     if (wr_alloc_i && wr_alloc_page_i == stage_q.page && overlaps(
             wr_alloc_first_i, wr_alloc_last_i, stage_q.first, stage_q.last
         )) begin
-      staged_deps[wr_alloc_tag_i] = 1'b1;
+      alloc_write[wr_alloc_tag_i] = 1'b1;
     end
-    alloc_deps = staged_deps;
-    if (alloc_decerr || alloc_disabled) alloc_deps = '0;
+    staged_deps = (stage_deps_q & ~wr_done_i) | alloc_write;
+    alloc_deps  = (alloc_decerr || alloc_disabled) ? '0 : staged_deps;
   end
 
+  // The decision to look up at once does not wait for this cycle's finished
+  // writes, to keep the metadata answer out of the lookup request path. A
+  // read held back by a write that finishes now leaves the hazard state in
+  // the next cycle.
+  assign alloc_waits  = (stage_deps_q | alloc_write) != '0;
   assign stage_deps_d = ar_taken ? accept_deps : (alloc ? '0 : staged_deps);
 
-  // Youngest older read with the same ID
+  // Same-ID predecessor. A read waits for the youngest older read of its ID
+  // only until that one starts its beats, because the beat builder sends one
+  // burst at a time. The predecessor is found in the handshake cycle and
+  // dropped from the stage once it starts.
+  logic                accept_pred_found;
+  logic [ReadTagW-1:0] accept_pred_tag;
+  logic                stage_pred_q;
+  logic                stage_pred_d;
+  logic [ReadTagW-1:0] stage_pred_tag_q;
+  logic [ReadTagW-1:0] stage_pred_tag_d;
+  logic [ReadTagW-1:0] pick_tag;
+
   always_comb begin
-    pred_found = 1'b0;
-    pred_tag   = '0;
+    accept_pred_found = 1'b0;
+    accept_pred_tag   = '0;
     for (int i = 0; i < ReadTrackers; i++) begin
-      if (entry_q[i].state != RdFree && entry_q[i].is_tail && !released[i] &&
-          entry_q[i].id == stage_q.id) begin
-        pred_found = 1'b1;
-        pred_tag   = ReadTagW'(i);
+      if (entry_q[i].state != RdFree && entry_q[i].is_tail && !entry_q[i].started &&
+          fixed_q[i].txn.id == decoded.id) begin
+        accept_pred_found = 1'b1;
+        accept_pred_tag   = ReadTagW'(i);
       end
+    end
+    if (alloc && stage_q.id == decoded.id) begin
+      accept_pred_found = 1'b1;
+      accept_pred_tag   = alloc_tag;
     end
   end
 
-  assign new_lookup_o  = alloc && !alloc_decerr && !alloc_disabled && (alloc_deps == '0);
+  assign pred_found = stage_pred_q && !(pick_take && pick_tag == stage_pred_tag_q);
+  assign pred_tag = stage_pred_tag_q;
+  assign stage_pred_tag_d = ar_taken ? accept_pred_tag : stage_pred_tag_q;
+  assign stage_pred_d = ar_taken ? (accept_pred_found && !(pick_take && pick_tag == accept_pred_tag))
+                                 : (pred_found && !alloc);
+
+  assign new_lookup_o = alloc && !alloc_decerr && !alloc_disabled && !alloc_waits;
 
   // A read allocated this cycle, for the write stage
-  assign alloc_o       = alloc && !alloc_decerr && !alloc_disabled;
-  assign alloc_tag_o   = alloc_tag;
-  assign alloc_page_o  = stage_q.page;
+  assign alloc_o = alloc && !alloc_decerr && !alloc_disabled;
+  assign alloc_tag_o = alloc_tag;
+  assign alloc_page_o = stage_q.page;
   assign alloc_first_o = stage_q.first;
-  assign alloc_last_o  = stage_q.last;
-  assign new_tag_o     = alloc_tag;
-  assign new_page_o    = stage_q.page;
-  assign new_first_o   = stage_q.first;
-  assign new_last_o    = stage_q.last;
+  assign alloc_last_o = stage_q.last;
+  assign new_tag_o = alloc_tag;
+  assign new_page_o = stage_q.page;
+  assign new_first_o = stage_q.first;
+  assign new_last_o = stage_q.last;
 
   mtc_host_slots #(
       .Slots(ReadSlots),
@@ -306,15 +303,15 @@ module mtc_host_read
       .base_o       (slot_base),
       .free_run_o   (slot_free_run),
       .free_i       (release_valid),
-      .free_base_i  (entry_q[release_tag].base),
-      .free_count_i (entry_q[release_tag].count)
+      .free_base_i  (fixed_q[release_tag].base),
+      .free_count_i (fixed_q[release_tag].txn.count)
   );
 
   // Lookup of each tracker
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_lookup
     logic [PageW-1:0] lookup_page;
 
-    assign lookup_page = (alloc && alloc_tag == ReadTagW'(i)) ? stage_q.page : entry_q[i].page;
+    assign lookup_page = (alloc && alloc_tag == ReadTagW'(i)) ? stage_q.page : fixed_q[i].txn.page;
 
     mtc_host_lookup #(
         .IsWrite(1'b0)
@@ -350,25 +347,20 @@ module mtc_host_read
   assign fwd_tag = fwd_i.tag;
   assign near_tag_slot = entry_q[near_tag].near_slot;
   assign near_error = near_r_i.resp[1];
-  assign fwd_in_range = fwd_i.line >= entry_q[fwd_tag].first && fwd_i.line <= entry_q[fwd_tag].last;
+  assign fwd_in_range = fwd_i.line >= fixed_q[fwd_tag].txn.first &&
+                        fwd_i.line <= fixed_q[fwd_tag].txn.last;
   assign slot_write = near_r_valid_i && entry_q[near_tag].state == RdNear;
   assign slot_write_index = near_tag_slot;
   assign slot_write_poison = near_error;
   assign fwd_write = fwd_i.valid && entry_q[fwd_tag].state == RdJob && fwd_in_range;
-  assign fwd_write_index = entry_q[fwd_tag].base + (fwd_i.line - entry_q[fwd_tag].first);
+  assign fwd_write_index = fixed_q[fwd_tag].base + (fwd_i.line - fixed_q[fwd_tag].txn.first);
   assign err_o = near_r_valid_i && near_error && !entry_q[near_tag].err_sent;
-  assign err_page_o = entry_q[near_tag].page;
+  assign err_page_o = fixed_q[near_tag].txn.page;
 
-  always_comb begin
-    near_push     = 1'b0;
-    near_push_tag = '0;
-    for (int i = 0; i < ReadTrackers; i++) begin
-      if (lookup_ok[i] && meta_rsp_i.fields.state == PageNear) begin
-        near_push     = 1'b1;
-        near_push_tag = ReadTagW'(i);
-      end
-    end
-  end
+  // An answer carries the tag of its tracker, so the one that goes to near AR
+  // needs no search
+  assign near_push = (lookup_ok != '0) && meta_rsp_i.fields.state == PageNear;
+  assign near_push_tag = meta_rsp_i.tag[ReadTagW-1:0];
 
   // Tracker state, one entry at a time
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_entry
@@ -392,11 +384,12 @@ module mtc_host_read
         lookup_start[i]  = 1'b1;
       end
 
-      // Same-ID predecessor gone
-      if (entry_q[i].has_pred && release_valid && entry_q[i].pred == release_tag) begin
+      // Same-ID predecessor started
+      if (entry_q[i].has_pred && pick_take && entry_q[i].pred == pick_tag) begin
         entry_d[i].has_pred = 1'b0;
       end
       if (alloc && pred_found && pred_tag == ReadTagW'(i)) entry_d[i].is_tail = 1'b0;
+      if (pick_take && pick_tag == ReadTagW'(i)) entry_d[i].started = 1'b1;
 
       // Lookup answers
       if (lookup_ok[i]) begin
@@ -432,7 +425,7 @@ module mtc_host_read
       // Near R beats land in the next slot
       if (near_hit) begin
         entry_d[i].near_slot = entry_q[i].near_slot + LineW'(1);
-        if (entry_q[i].near_slot == entry_q[i].start_slot) entry_d[i].start_in = 1'b1;
+        if (entry_q[i].near_slot == fixed_q[i].start_slot) entry_d[i].start_in = 1'b1;
         if (near_r_i.last) begin
           entry_d[i].data_done = 1'b1;
           data_done_now[i]     = 1'b1;
@@ -443,37 +436,30 @@ module mtc_host_read
       // Forwarded lines land in the slot of their line
       if (fwd_hit) begin
         entry_d[i].lines_in = entry_q[i].lines_in + LineCountW'(1);
-        if (fwd_write_index == entry_q[i].start_slot) entry_d[i].start_in = 1'b1;
-        if (entry_q[i].lines_in + LineCountW'(1) == entry_q[i].count) begin
+        if (fwd_write_index == fixed_q[i].start_slot) entry_d[i].start_in = 1'b1;
+        if (entry_q[i].lines_in + LineCountW'(1) == fixed_q[i].txn.count) begin
           entry_d[i].data_done = 1'b1;
           data_done_now[i]     = 1'b1;
         end
       end
 
-      // Last R beat handed on
-      if (released[i]) entry_d[i] = '0;
+      // Last R beat handed on. The other fields are set again on allocation.
+      if (released[i]) entry_d[i].state = RdFree;
 
       // New transaction
       if (alloc_hit) begin
-        entry_d[i]            = '0;
-        entry_d[i].id         = stage_q.id;
-        entry_d[i].page       = stage_q.page;
-        entry_d[i].first      = stage_q.first;
-        entry_d[i].last       = stage_q.last;
-        entry_d[i].count      = stage_q.count;
-        entry_d[i].base       = slot_base;
-        entry_d[i].near_slot  = slot_base;
-        entry_d[i].start_slot = slot_base + (stage_q.start - stage_q.first);
-        entry_d[i].addr       = stage_q.addr;
-        entry_d[i].wrap_mask  = stage_q.wrap_mask;
-        entry_d[i].size       = stage_q.size;
-        entry_d[i].fixed      = stage_q.fixed;
-        entry_d[i].len        = stage_q.len;
-        entry_d[i].has_pred   = pred_found;
-        entry_d[i].pred       = pred_tag;
-        entry_d[i].is_tail    = 1'b1;
-        entry_d[i].seq        = alloc_seq_q;
-        entry_d[i].deps       = alloc_deps;
+        entry_d[i].near_slot = slot_base;
+        entry_d[i].lines_in  = '0;
+        entry_d[i].resp      = RespOkay;
+        entry_d[i].poison    = 1'b0;
+        entry_d[i].has_pred  = pred_found;
+        entry_d[i].pred      = pred_tag;
+        entry_d[i].is_tail   = 1'b1;
+        entry_d[i].started   = 1'b0;
+        entry_d[i].start_in  = 1'b0;
+        entry_d[i].data_done = 1'b0;
+        entry_d[i].err_sent  = 1'b0;
+        entry_d[i].deps      = alloc_deps;
         if (alloc_decerr) begin
           entry_d[i].state     = RdNoData;
           entry_d[i].resp      = RespDecerr;
@@ -483,7 +469,7 @@ module mtc_host_read
           entry_d[i].resp      = RespSlverr;
           entry_d[i].poison    = 1'b1;
           entry_d[i].data_done = 1'b1;
-        end else if (alloc_deps != '0) begin
+        end else if (alloc_waits) begin
           entry_d[i].state = RdHazard;
         end else begin
           entry_d[i].state = RdLookup;
@@ -495,15 +481,32 @@ module mtc_host_read
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < ReadTrackers; i++) entry_q[i] <= '0;
-      stage_q      <= '0;
-      stage_deps_q <= '0;
-      alloc_seq_q  <= '0;
+      for (int i = 0; i < ReadTrackers; i++) begin
+        entry_q[i] <= '0;
+        fixed_q[i] <= '0;
+      end
+      stage_valid_q    <= 1'b0;
+      stage_q          <= '0;
+      stage_deps_q     <= '0;
+      stage_pred_q     <= 1'b0;
+      stage_pred_tag_q <= '0;
+      alloc_seq_q      <= '0;
     end else begin
-      entry_q      <= entry_d;
-      stage_q      <= stage_d;
-      stage_deps_q <= stage_deps_d;
+      entry_q          <= entry_d;
+      stage_valid_q    <= ar_taken || (stage_valid_q && !alloc);
+      stage_deps_q     <= stage_deps_d;
+      stage_pred_q     <= stage_pred_d;
+      stage_pred_tag_q <= stage_pred_tag_d;
+      if (ar_taken) stage_q <= decoded;
       if (alloc) alloc_seq_q <= alloc_seq_q + 1'b1;
+      for (int i = 0; i < ReadTrackers; i++) begin
+        if (alloc && alloc_tag == ReadTagW'(i)) begin
+          fixed_q[i].txn        <= stage_q;
+          fixed_q[i].base       <= slot_base;
+          fixed_q[i].start_slot <= slot_base + (stage_q.start - stage_q.first);
+          fixed_q[i].seq        <= alloc_seq_q;
+        end
+      end
     end
   end
 
@@ -539,9 +542,9 @@ module mtc_host_read
       near_ar_valid_q <= near_queue_pop || near_push;
       near_ar_q.id <= NearIdW'(near_ar_tag);
       near_ar_q.addr <= frame_line_addr(
-          cfg_i.frame_base, near_ar_frame, entry_q[near_ar_tag].first
+          cfg_i.frame_base, near_ar_frame, fixed_q[near_ar_tag].txn.first
       );
-      near_ar_q.len <= 8'(entry_q[near_ar_tag].count - LineCountW'(1));
+      near_ar_q.len <= 8'(fixed_q[near_ar_tag].txn.count - LineCountW'(1));
       near_ar_q.size <= SizeLine;
       near_ar_q.burst <= BurstIncr;
     end
@@ -555,14 +558,13 @@ module mtc_host_read
   logic [ReadTrackers-1:0][ReadTagW:0] age;
 
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_eligible
-    assign age[i] = alloc_seq_q - entry_q[i].seq;
+    assign age[i] = alloc_seq_q - fixed_q[i].seq;
     assign r_eligible[i] = !entry_q[i].has_pred &&
                            ((entry_q[i].state == RdNoData) ||
                             ((entry_q[i].state == RdNear || entry_q[i].state == RdJob) &&
                              entry_q[i].start_in));
   end
 
-  logic [ ReadTagW-1:0] pick_tag;
   logic                 pick_valid;
   logic [ReadSlots-1:0] slot_filled;
 
@@ -574,16 +576,16 @@ module mtc_host_read
       .r_ready_i        (r_ready_i),
       .pick_valid_i     (pick_valid),
       .pick_tag_i       (pick_tag),
-      .pick_take_o      (),
-      .pick_id_i        (entry_q[pick_tag].id),
-      .pick_addr_i      (entry_q[pick_tag].addr),
-      .pick_wrap_mask_i (entry_q[pick_tag].wrap_mask),
-      .pick_size_i      (entry_q[pick_tag].size),
-      .pick_fixed_i     (entry_q[pick_tag].fixed),
-      .pick_len_i       (entry_q[pick_tag].len),
-      .pick_base_i      (entry_q[pick_tag].base),
-      .pick_first_i     (entry_q[pick_tag].first),
-      .pick_start_slot_i(entry_q[pick_tag].start_slot),
+      .pick_take_o      (pick_take),
+      .pick_id_i        (fixed_q[pick_tag].txn.id),
+      .pick_addr_i      (fixed_q[pick_tag].txn.addr),
+      .pick_wrap_mask_i (fixed_q[pick_tag].txn.wrap_mask),
+      .pick_size_i      (fixed_q[pick_tag].txn.size),
+      .pick_fixed_i     (fixed_q[pick_tag].txn.fixed),
+      .pick_len_i       (fixed_q[pick_tag].txn.len),
+      .pick_base_i      (fixed_q[pick_tag].base),
+      .pick_first_i     (fixed_q[pick_tag].txn.first),
+      .pick_start_slot_i(fixed_q[pick_tag].start_slot),
       .pick_no_data_i   (entry_q[pick_tag].state == RdNoData),
       .pick_resp_i      (entry_q[pick_tag].resp),
       .pick_poison_i    (entry_q[pick_tag].poison),
@@ -603,18 +605,6 @@ module mtc_host_read
       .filled_o         (slot_filled)
   );
 
-  // Replayed lookups go oldest first too, so near reads leave in about the
-  // order the ARs came
-  mtc_host_oldest #(
-      .N   (ReadTrackers),
-      .AgeW(ReadTagW + 1)
-  ) u_pending_pick (
-      .request_i(lookup_pending),
-      .age_i    (age),
-      .valid_o  (pending_valid_o),
-      .index_o  (pending_tag_o)
-  );
-
   mtc_host_oldest #(
       .N   (ReadTrackers),
       .AgeW(ReadTagW + 1)
@@ -625,12 +615,56 @@ module mtc_host_read
       .index_o  (pick_tag)
   );
 
+  // Replayed lookups go oldest first too, so near reads leave in about the
+  // order the ARs came. The pick is registered with its request fields. It
+  // leaves out the tracker it shows now, and a shown tracker that was issued
+  // in the cycle before is dropped at the output.
+  logic [ReadTrackers-1:0] replay_request;
+  logic                    replay_valid;
+  logic [    ReadTagW-1:0] replay_tag;
+  logic                    pending_valid_q;
+  logic [    ReadTagW-1:0] pending_tag_q;
+
+  for (genvar i = 0; i < ReadTrackers; i++) begin : g_replay
+    assign replay_request[i] = lookup_pending[i] &&
+                               !(pending_valid_q && pending_tag_q == ReadTagW'(i));
+  end
+
+  mtc_host_oldest #(
+      .N   (ReadTrackers),
+      .AgeW(ReadTagW + 1)
+  ) u_pending_pick (
+      .request_i(replay_request),
+      .age_i    (age),
+      .valid_o  (replay_valid),
+      .index_o  (replay_tag)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_valid_q <= 1'b0;
+      pending_tag_q   <= '0;
+      pending_page_o  <= '0;
+      pending_first_o <= '0;
+      pending_last_o  <= '0;
+    end else begin
+      pending_valid_q <= replay_valid;
+      pending_tag_q   <= replay_tag;
+      pending_page_o  <= fixed_q[replay_tag].txn.page;
+      pending_first_o <= fixed_q[replay_tag].txn.first;
+      pending_last_o  <= fixed_q[replay_tag].txn.last;
+    end
+  end
+
+  assign pending_valid_o = pending_valid_q && lookup_pending[pending_tag_q];
+  assign pending_tag_o   = pending_tag_q;
+
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_export
     assign released[i] = release_valid && release_tag == ReadTagW'(i);
     assign hazard_o[i] = entry_q[i].state != RdFree && !entry_q[i].data_done;
-    assign page_o[i]   = entry_q[i].page;
-    assign first_o[i]  = entry_q[i].first;
-    assign last_o[i]   = entry_q[i].last;
+    assign page_o[i]   = fixed_q[i].txn.page;
+    assign first_o[i]  = fixed_q[i].txn.first;
+    assign last_o[i]   = fixed_q[i].txn.last;
     assign xlat_o[i]   = entry_q[i].state == RdNear && !entry_q[i].data_done;
     assign frame_o[i]  = entry_q[i].frame;
     assign looking[i]  = entry_q[i].state == RdLookup;
@@ -659,6 +693,12 @@ module mtc_host_read
               rst_ni)
   `MTC_ASSERT(ReadLookupAnswer, meta_rsp_i.valid |-> meta_rsp_i.op == MetaLookupRead, clk_i, rst_ni)
   `MTC_ASSERT(ReleaseBusy, release_valid |-> entry_q[release_tag].state != RdFree, clk_i, rst_ni)
+  `MTC_ASSERT(ReleaseStarted, release_valid |-> entry_q[release_tag].started || pick_take, clk_i,
+              rst_ni)
   `MTC_ASSERT(AllocFree, alloc |-> !lookup_busy[alloc_tag], clk_i, rst_ni)
+  `MTC_ASSERT(
+      StagedPredWaits,
+      stage_pred_q |-> entry_q[stage_pred_tag_q].state != RdFree && !entry_q[stage_pred_tag_q].started,
+      clk_i, rst_ni)
   `MTC_ASSERT_STABLE(NearArStable, near_ar_valid_o, near_ar_ready_i, near_ar_o, clk_i, rst_ni)
 endmodule

@@ -23,15 +23,19 @@ module mtc_host_slots
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned CountW = SlotW + 1;
 
-  logic [ Slots-1:0] busy_q;
-  logic [ Slots-1:0] busy_d;
-  logic [ SlotW-1:0] tail_q;
-  logic [ SlotW-1:0] tail_d;
-  logic [CountW-1:0] free_run_q;
-  logic [CountW-1:0] free_run_d;
-  logic [ Slots-1:0] alloc_mask;
-  logic [ Slots-1:0] free_mask;
-  logic [ Slots-1:0] rotated;
+  logic [ Slots-1:0]             busy_q;
+  logic [ Slots-1:0]             busy_d;
+  logic [ SlotW-1:0]             tail_q;
+  logic [ SlotW-1:0]             tail_d;
+  logic [CountW-1:0]             free_run_q;
+  logic [CountW-1:0]             free_run_d;
+  logic [ Slots-1:0]             alloc_mask;
+  logic [ Slots-1:0]             free_mask;
+  logic [ Slots-1:0]             rotated;
+
+  logic [ Frees-1:0]             free_q;
+  logic [ Frees-1:0][ SlotW-1:0] free_base_q;
+  logic [ Frees-1:0][CountW-1:0] free_count_q;
 
   function automatic logic [Slots-1:0] range_mask(input logic [SlotW-1:0] base,
                                                   input logic [CountW-1:0] count);
@@ -42,10 +46,24 @@ module mtc_host_slots
 
   assign alloc_mask = alloc_i ? range_mask(tail_q, alloc_count_i) : '0;
 
+  // Frees are registered and take effect one cycle late. This keeps the
+  // release picks of the trackers out of the free-run search.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q       <= '0;
+      free_base_q  <= '0;
+      free_count_q <= '0;
+    end else begin
+      free_q       <= free_i;
+      free_base_q  <= free_base_i;
+      free_count_q <= free_count_i;
+    end
+  end
+
   always_comb begin
     free_mask = '0;
     for (int i = 0; i < Frees; i++) begin
-      if (free_i[i]) free_mask |= range_mask(free_base_i[i], free_count_i[i]);
+      if (free_q[i]) free_mask |= range_mask(free_base_q[i], free_count_q[i]);
     end
   end
 
@@ -81,7 +99,7 @@ module mtc_host_slots
               rst_ni)
   `MTC_ASSERT(AllocOnlyFree, (alloc_mask & busy_q & ~free_mask) == '0, clk_i, rst_ni)
   `MTC_ASSERT(FreeOnlyBusy, (free_mask & ~busy_q) == '0, clk_i, rst_ni)
-  `MTC_ASSERT(NoDoubleFree, (Frees < 2) || !(free_i[0] && free_i[Frees-1]) || ((range_mask(
-              free_base_i[0], free_count_i[0]) & range_mask(
-              free_base_i[Frees-1], free_count_i[Frees-1])) == '0), clk_i, rst_ni)
+  `MTC_ASSERT(NoDoubleFree, (Frees < 2) || !(free_q[0] && free_q[Frees-1]) || ((range_mask(
+              free_base_q[0], free_count_q[0]) & range_mask(
+              free_base_q[Frees-1], free_count_q[Frees-1])) == '0), clk_i, rst_ni)
 endmodule

@@ -52,17 +52,21 @@ module mtc_host_write
     output logic [        LineW-1:0]             alloc_last_o,
 
     // metadata lookups
-    output logic                           new_lookup_o,
-    output logic       [    WriteTagW-1:0] new_tag_o,
-    output logic       [        PageW-1:0] new_page_o,
-    output logic       [        LineW-1:0] new_first_o,
-    output logic       [        LineW-1:0] new_last_o,
-    output logic       [WriteTrackers-1:0] lookup_pending_o,
-    input  logic                           issue_i,
-    input  logic       [    WriteTagW-1:0] issue_tag_i,
-    input  meta_rsp_t                      meta_rsp_i,
-    input  meta_wake_t                     meta_wake_i,
-    input  logic                           tick_i,
+    output logic                       new_lookup_o,
+    output logic       [WriteTagW-1:0] new_tag_o,
+    output logic       [    PageW-1:0] new_page_o,
+    output logic       [    LineW-1:0] new_first_o,
+    output logic       [    LineW-1:0] new_last_o,
+    output logic                       pending_valid_o,
+    output logic       [WriteTagW-1:0] pending_tag_o,
+    output logic       [    PageW-1:0] pending_page_o,
+    output logic       [    LineW-1:0] pending_first_o,
+    output logic       [    LineW-1:0] pending_last_o,
+    input  logic                       issue_i,
+    input  logic       [WriteTagW-1:0] issue_tag_i,
+    input  meta_rsp_t                  meta_rsp_i,
+    input  meta_wake_t                 meta_wake_i,
+    input  logic                       tick_i,
 
     output logic     near_aw_valid_o,
     output near_ax_t near_aw_o,
@@ -92,18 +96,8 @@ module mtc_host_write
 
   typedef struct packed {
     wr_state_e                state;
-    logic [HostIdW-1:0]       id;
-    logic [PageW-1:0]         page;
     logic [FrameW-1:0]        frame;
-    logic [LineW-1:0]         first;
-    logic [LineW-1:0]         last;
-    logic [LineCountW-1:0]    count;
     logic [LineW-1:0]         base;
-    logic [11:0]              addr;
-    logic [11:0]              wrap_mask;
-    logic [2:0]               size;
-    logic                     fixed;
-    logic [7:0]               len;
     axi_resp_e                resp;
     logic                     has_pred;
     logic [WriteTagW-1:0]     pred;
@@ -115,47 +109,18 @@ module mtc_host_write
     logic [WriteTrackers-1:0] write_deps;
   } wr_entry_t;
 
-  typedef struct packed {
-    logic                  valid;
-    logic [HostIdW-1:0]    id;
-    logic [PageW-1:0]      page;
-    logic [11:0]           addr;
-    logic [11:0]           wrap_mask;
-    logic [2:0]            size;
-    logic                  fixed;
-    logic [7:0]            len;
-    logic [LineW-1:0]      first;
-    logic [LineW-1:0]      last;
-    logic [LineW-1:0]      start;
-    logic [LineCountW-1:0] count;
-  } wr_stage_t;
-
+  // Burst fields are fixed at allocation and kept apart from the state
+  host_txn_t [WriteTrackers-1:0] fixed_q;
   wr_entry_t [WriteTrackers-1:0] entry_q;
   wr_entry_t [WriteTrackers-1:0] entry_d;
-  wr_stage_t                     stage_q;
-  wr_stage_t                     stage_d;
-  wr_stage_t                     decoded;
+  logic                          stage_valid_q;
+  host_txn_t                     stage_q;
+  host_txn_t                     decoded;
 
-  // AW decode
-  mtc_host_burst u_aw_burst (
-      .addr_i      (aw_i.addr[11:0]),
-      .len_i       (aw_i.len),
-      .size_i      (aw_i.size),
-      .burst_i     (aw_i.burst),
-      .size_o      (decoded.size),
-      .fixed_o     (decoded.fixed),
-      .wrap_mask_o (decoded.wrap_mask),
-      .first_line_o(decoded.first),
-      .last_line_o (decoded.last),
-      .start_line_o(decoded.start),
-      .line_count_o(decoded.count)
+  mtc_host_decode u_decode (
+      .ax_i (aw_i),
+      .txn_o(decoded)
   );
-
-  assign decoded.valid = 1'b1;
-  assign decoded.id    = aw_i.id;
-  assign decoded.page  = aw_i.addr[HostAddrW-1:12];
-  assign decoded.addr  = aw_i.addr[11:0];
-  assign decoded.len   = aw_i.len;
 
   logic                     alloc;
   logic                     aw_taken;
@@ -165,12 +130,14 @@ module mtc_host_write
   logic [   LineCountW-1:0] slot_free_run;
   logic                     alloc_decerr;
   logic                     alloc_disabled;
+  logic                     alloc_waits;
   logic [ ReadTrackers-1:0] alloc_read_deps;
   logic [WriteTrackers-1:0] alloc_write_deps;
   logic                     pred_found;
   logic [    WriteTagW-1:0] pred_tag;
   logic [WriteTrackers-1:0] lookup_start;
   logic [WriteTrackers-1:0] lookup_busy;
+  logic [WriteTrackers-1:0] lookup_pending;
   logic [WriteTrackers-1:0] lookup_ok;
   logic [WriteTrackers-1:0] lookup_job;
   logic [WriteTrackers-1:0] lookup_fail;
@@ -198,12 +165,11 @@ module mtc_host_write
     end
   end
 
-  assign alloc          = stage_q.valid && tracker_free && !hold_i;
-  assign stage_valid_o  = stage_q.valid;
+  assign alloc          = stage_valid_q && tracker_free && !hold_i;
+  assign stage_valid_o  = stage_valid_q;
   assign alloc_any_o    = alloc;
-  assign aw_ready_o     = active_i && (!stage_q.valid || alloc);
+  assign aw_ready_o     = active_i && (!stage_valid_q || alloc);
   assign aw_taken       = aw_valid_i && aw_ready_o;
-  assign stage_d        = aw_taken ? decoded : (alloc ? '0 : stage_q);
 
   // A disabled block answers SLVERR even outside the page count
   assign alloc_decerr   = cfg_i.enable && ({1'b0, stage_q.page} >= cfg_i.page_count);
@@ -239,8 +205,8 @@ module mtc_host_write
       accept_read_deps[rd_alloc_tag_i] = 1'b1;
     end
     for (int w = 0; w < WriteTrackers; w++) begin
-      if (hazard_o[w] && !done_o[w] && entry_q[w].page == decoded.page && overlaps(
-              entry_q[w].first, entry_q[w].last, decoded.first, decoded.last
+      if (hazard_o[w] && !done_o[w] && fixed_q[w].page == decoded.page && overlaps(
+              fixed_q[w].first, fixed_q[w].last, decoded.first, decoded.last
           )) begin
         accept_write_deps[w] = 1'b1;
       end
@@ -268,23 +234,44 @@ module mtc_host_write
     end
   end
 
+  // As for reads, the decision to look up at once ignores this cycle's
+  // finished transactions, which leave the hazard state a cycle later
+  assign alloc_waits        = (stage_read_deps_q != '0) || (stage_write_deps_q != '0);
   assign stage_read_deps_d  = aw_taken ? accept_read_deps : (alloc ? '0 : staged_read_deps);
   assign stage_write_deps_d = aw_taken ? accept_write_deps : (alloc ? '0 : staged_write_deps);
 
+  // Same-ID predecessor, found in the handshake cycle and dropped from the
+  // stage when its B is sent
+  logic                 accept_pred_found;
+  logic [WriteTagW-1:0] accept_pred_tag;
+  logic                 stage_pred_q;
+  logic                 stage_pred_d;
+  logic [WriteTagW-1:0] stage_pred_tag_q;
+  logic [WriteTagW-1:0] stage_pred_tag_d;
+
   always_comb begin
-    pred_found = 1'b0;
-    pred_tag   = '0;
+    accept_pred_found = 1'b0;
+    accept_pred_tag   = '0;
     for (int i = 0; i < WriteTrackers; i++) begin
-      if (entry_q[i].state != WrFree && entry_q[i].is_tail && !released[i] &&
-          entry_q[i].id == stage_q.id) begin
-        pred_found = 1'b1;
-        pred_tag   = WriteTagW'(i);
+      if (entry_q[i].state != WrFree && entry_q[i].is_tail && fixed_q[i].id == decoded.id) begin
+        accept_pred_found = 1'b1;
+        accept_pred_tag   = WriteTagW'(i);
       end
+    end
+    if (alloc && stage_q.id == decoded.id) begin
+      accept_pred_found = 1'b1;
+      accept_pred_tag   = alloc_tag;
     end
   end
 
-  assign new_lookup_o = alloc && !alloc_decerr && !alloc_disabled &&
-                        (alloc_read_deps == '0) && (alloc_write_deps == '0);
+  assign pred_found = stage_pred_q && !(release_valid && release_tag == stage_pred_tag_q);
+  assign pred_tag = stage_pred_tag_q;
+  assign stage_pred_tag_d = aw_taken ? accept_pred_tag : stage_pred_tag_q;
+  assign stage_pred_d = aw_taken ?
+      (accept_pred_found && !(release_valid && release_tag == accept_pred_tag)) :
+      (pred_found && !alloc);
+
+  assign new_lookup_o = alloc && !alloc_decerr && !alloc_disabled && !alloc_waits;
   assign new_tag_o = alloc_tag;
   assign new_page_o = stage_q.page;
   assign new_first_o = stage_q.first;
@@ -331,18 +318,18 @@ module mtc_host_write
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .alloc_i      (slot_alloc),
-      .alloc_count_i(entry_q[head_tag].count),
+      .alloc_count_i(fixed_q[head_tag].count),
       .base_o       (slot_base),
       .free_run_o   (slot_free_run),
       .free_i       ({drop_valid, near_release}),
       .free_base_i  ({entry_q[drop_tag].base, entry_q[near_release_tag].base}),
-      .free_count_i ({entry_q[drop_tag].count, entry_q[near_release_tag].count})
+      .free_count_i ({fixed_q[drop_tag].count, fixed_q[near_release_tag].count})
   );
 
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_lookup
     logic [PageW-1:0] lookup_page;
 
-    assign lookup_page = (alloc && alloc_tag == WriteTagW'(i)) ? stage_q.page : entry_q[i].page;
+    assign lookup_page = (alloc && alloc_tag == WriteTagW'(i)) ? stage_q.page : fixed_q[i].page;
 
     mtc_host_lookup #(
         .IsWrite(1'b1)
@@ -359,7 +346,7 @@ module mtc_host_write
         .tag_i      ({1'b1, (MetaTagW - 1)'(i)}),
         .wake_i     (meta_wake_i),
         .tick_i     (tick_i),
-        .pending_o  (lookup_pending_o[i]),
+        .pending_o  (lookup_pending[i]),
         .busy_o     (lookup_busy[i]),
         .ok_o       (lookup_ok[i]),
         .job_o      (lookup_job[i]),
@@ -367,6 +354,49 @@ module mtc_host_write
         .timeout_o  (lookup_timeout[i])
     );
   end
+
+  // Replayed lookups in turn. The pick is registered with its request fields
+  // the same way as on the read side.
+  logic [WriteTrackers-1:0] replay_request;
+  logic                     replay_valid;
+  logic [    WriteTagW-1:0] replay_tag;
+  logic                     pending_valid_q;
+  logic [    WriteTagW-1:0] pending_tag_q;
+
+  for (genvar i = 0; i < WriteTrackers; i++) begin : g_replay
+    assign replay_request[i] = lookup_pending[i] &&
+                               !(pending_valid_q && pending_tag_q == WriteTagW'(i));
+  end
+
+  mtc_host_pick #(
+      .N(WriteTrackers)
+  ) u_replay_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(replay_request),
+      .take_i   (replay_valid),
+      .valid_o  (replay_valid),
+      .index_o  (replay_tag)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_valid_q <= 1'b0;
+      pending_tag_q   <= '0;
+      pending_page_o  <= '0;
+      pending_first_o <= '0;
+      pending_last_o  <= '0;
+    end else begin
+      pending_valid_q <= replay_valid;
+      pending_tag_q   <= replay_tag;
+      pending_page_o  <= fixed_q[replay_tag].page;
+      pending_first_o <= fixed_q[replay_tag].first;
+      pending_last_o  <= fixed_q[replay_tag].last;
+    end
+  end
+
+  assign pending_valid_o = pending_valid_q && lookup_pending[pending_tag_q];
+  assign pending_tag_o   = pending_tag_q;
 
   // Near AW issue
   logic     [WriteTrackers-1:0] issue_ready;
@@ -403,9 +433,9 @@ module mtc_host_write
       near_aw_valid_q <= aw_pick_valid;
       near_aw_q.id <= NearIdW'(aw_pick_tag);
       near_aw_q.addr <= frame_line_addr(
-          cfg_i.frame_base, entry_q[aw_pick_tag].frame, entry_q[aw_pick_tag].first
+          cfg_i.frame_base, entry_q[aw_pick_tag].frame, fixed_q[aw_pick_tag].first
       );
-      near_aw_q.len <= 8'(entry_q[aw_pick_tag].count - LineCountW'(1));
+      near_aw_q.len <= 8'(fixed_q[aw_pick_tag].count - LineCountW'(1));
       near_aw_q.size <= SizeLine;
       near_aw_q.burst <= BurstIncr;
     end
@@ -429,23 +459,23 @@ module mtc_host_write
       .alloc_i           (alloc),
       .alloc_tag_i       (alloc_tag),
       .head_tag_o        (head_tag),
-      .head_count_i      (entry_q[head_tag].count),
+      .head_count_i      (fixed_q[head_tag].count),
       .slot_base_i       (slot_base),
       .slot_free_run_i   (slot_free_run),
       .slot_alloc_o      (slot_alloc),
-      .head_addr_i       (entry_q[head_tag].addr),
-      .head_wrap_mask_i  (entry_q[head_tag].wrap_mask),
-      .head_size_i       (entry_q[head_tag].size),
-      .head_fixed_i      (entry_q[head_tag].fixed),
-      .head_len_i        (entry_q[head_tag].len),
-      .head_first_i      (entry_q[head_tag].first),
+      .head_addr_i       (fixed_q[head_tag].addr),
+      .head_wrap_mask_i  (fixed_q[head_tag].wrap_mask),
+      .head_size_i       (fixed_q[head_tag].size),
+      .head_fixed_i      (fixed_q[head_tag].fixed),
+      .head_len_i        (fixed_q[head_tag].len),
+      .head_first_i      (fixed_q[head_tag].first),
       .w_done_o          (w_done),
       .w_done_tag_o      (w_done_tag),
       .aw_sent_i         (aw_sent),
       .aw_sent_tag_i     (near_aw_q.id[WriteTagW-1:0]),
       .near_head_tag_o   (near_head_tag),
       .near_head_base_i  (entry_q[near_head_tag].base),
-      .near_head_count_i (entry_q[near_head_tag].count),
+      .near_head_count_i (fixed_q[near_head_tag].count),
       .near_w_valid_o    (near_w_valid_o),
       .near_w_o          (near_w_o),
       .near_w_ready_i    (near_w_ready_i),
@@ -488,7 +518,7 @@ module mtc_host_write
       b_q       <= '0;
     end else if (b_load) begin
       b_valid_q <= b_pick_valid;
-      b_q.id    <= entry_q[b_pick_tag].id;
+      b_q.id    <= fixed_q[b_pick_tag].id;
       b_q.resp  <= entry_q[b_pick_tag].resp;
     end
   end
@@ -508,7 +538,7 @@ module mtc_host_write
 
   assign near_b_tag        = near_b_i.id[WriteTagW-1:0];
   assign err_slverr_o      = near_b_valid_i && near_b_i.resp[1];
-  assign err_slverr_page_o = entry_q[near_b_tag].page;
+  assign err_slverr_page_o = fixed_q[near_b_tag].page;
 
   always_comb begin
     err_capacity_o      = 1'b0;
@@ -516,7 +546,7 @@ module mtc_host_write
     for (int i = 0; i < WriteTrackers; i++) begin
       if (lookup_timeout[i]) begin
         err_capacity_o      = 1'b1;
-        err_capacity_page_o = entry_q[i].page;
+        err_capacity_page_o = fixed_q[i].page;
       end
     end
   end
@@ -574,25 +604,19 @@ module mtc_host_write
         if (near_b_i.resp[1]) entry_d[i].resp = RespSlverr;
       end
 
-      if (released[i]) entry_d[i] = '0;
+      // B sent. The other fields are set again on allocation.
+      if (released[i]) entry_d[i].state = WrFree;
 
       if (alloc_hit) begin
-        entry_d[i]            = '0;
-        entry_d[i].id         = stage_q.id;
-        entry_d[i].page       = stage_q.page;
-        entry_d[i].first      = stage_q.first;
-        entry_d[i].last       = stage_q.last;
-        entry_d[i].count      = stage_q.count;
-        entry_d[i].addr       = stage_q.addr;
-        entry_d[i].wrap_mask  = stage_q.wrap_mask;
-        entry_d[i].size       = stage_q.size;
-        entry_d[i].fixed      = stage_q.fixed;
-        entry_d[i].len        = stage_q.len;
-        entry_d[i].has_pred   = pred_found;
-        entry_d[i].pred       = pred_tag;
-        entry_d[i].is_tail    = 1'b1;
-        entry_d[i].read_deps  = alloc_read_deps;
-        entry_d[i].write_deps = alloc_write_deps;
+        entry_d[i].resp        = RespOkay;
+        entry_d[i].has_pred    = pred_found;
+        entry_d[i].pred        = pred_tag;
+        entry_d[i].is_tail     = 1'b1;
+        entry_d[i].w_done      = 1'b0;
+        entry_d[i].slots_freed = 1'b0;
+        entry_d[i].finished    = 1'b0;
+        entry_d[i].read_deps   = alloc_read_deps;
+        entry_d[i].write_deps  = alloc_write_deps;
         if (alloc_decerr) begin
           entry_d[i].state    = WrNoData;
           entry_d[i].resp     = RespDecerr;
@@ -601,7 +625,7 @@ module mtc_host_write
           entry_d[i].state    = WrNoData;
           entry_d[i].resp     = RespSlverr;
           entry_d[i].finished = 1'b1;
-        end else if (alloc_read_deps != '0 || alloc_write_deps != '0) begin
+        end else if (alloc_waits) begin
           entry_d[i].state = WrHazard;
         end else begin
           entry_d[i].state = WrLookup;
@@ -613,15 +637,27 @@ module mtc_host_write
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < WriteTrackers; i++) entry_q[i] <= '0;
+      for (int i = 0; i < WriteTrackers; i++) begin
+        entry_q[i] <= '0;
+        fixed_q[i] <= '0;
+      end
+      stage_valid_q      <= 1'b0;
       stage_q            <= '0;
       stage_read_deps_q  <= '0;
       stage_write_deps_q <= '0;
+      stage_pred_q       <= 1'b0;
+      stage_pred_tag_q   <= '0;
     end else begin
       entry_q            <= entry_d;
-      stage_q            <= stage_d;
+      stage_valid_q      <= aw_taken || (stage_valid_q && !alloc);
       stage_read_deps_q  <= stage_read_deps_d;
       stage_write_deps_q <= stage_write_deps_d;
+      stage_pred_q       <= stage_pred_d;
+      stage_pred_tag_q   <= stage_pred_tag_d;
+      if (aw_taken) stage_q <= decoded;
+      for (int i = 0; i < WriteTrackers; i++) begin
+        if (alloc && alloc_tag == WriteTagW'(i)) fixed_q[i] <= stage_q;
+      end
     end
   end
 
@@ -629,9 +665,9 @@ module mtc_host_write
     assign released[i] = release_valid && release_tag == WriteTagW'(i);
     assign looking[i]  = entry_q[i].state == WrLookup;
     assign hazard_o[i] = entry_q[i].state != WrFree && !entry_q[i].finished;
-    assign page_o[i]   = entry_q[i].page;
-    assign first_o[i]  = entry_q[i].first;
-    assign last_o[i]   = entry_q[i].last;
+    assign page_o[i]   = fixed_q[i].page;
+    assign first_o[i]  = fixed_q[i].first;
+    assign last_o[i]   = fixed_q[i].last;
     assign xlat_o[i]   = entry_q[i].state == WrNear || entry_q[i].state == WrIssued;
     assign frame_o[i]  = entry_q[i].frame;
   end
@@ -658,6 +694,8 @@ module mtc_host_write
               rst_ni)
   `MTC_ASSERT(ReleaseBusy, release_valid |-> entry_q[release_tag].state != WrFree, clk_i, rst_ni)
   `MTC_ASSERT(AllocFree, alloc |-> !lookup_busy[alloc_tag], clk_i, rst_ni)
+  `MTC_ASSERT(StagedPredWaits, stage_pred_q |-> entry_q[stage_pred_tag_q].state != WrFree, clk_i,
+              rst_ni)
   `MTC_ASSERT(OneFreePerSlotRun, !(drop_valid && near_release && drop_tag == near_release_tag),
               clk_i, rst_ni)
   `MTC_ASSERT_STABLE(NearAwStable, near_aw_valid_o, near_aw_ready_i, near_aw_o, clk_i, rst_ni)

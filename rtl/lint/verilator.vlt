@@ -12,8 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/mtc_ctrl.sv" -match "*meta_rsp_i*"
 // The host port reads only its own fields of the configuration
 lint_off -rule UNUSEDSIGNAL -file "*/mtc_host*.sv" -match "*cfg_i*"
 // Lock, cache, protection and QoS attributes do not change how a host burst is served
-lint_off -rule UNUSEDSIGNAL -file "*/mtc_host_read.sv" -match "*ar_i*"
-lint_off -rule UNUSEDSIGNAL -file "*/mtc_host_write.sv" -match "*aw_i*"
+lint_off -rule UNUSEDSIGNAL -file "*/mtc_host_decode.sv" -match "*ax_i*"
 // Host trackers are addressed by tag, so the job number of an answer or a fill is not needed
 lint_off -rule UNUSEDSIGNAL -file "*/mtc_host_*.sv" -match "*meta_rsp_i*"
 lint_off -rule UNUSEDSIGNAL -file "*/mtc_host_lookup.sv" -match "*wake_i*"

@@ -121,6 +121,21 @@ package mtc_pkg;
     axi_resp_e          resp;
   } host_b_t;
 
+  // A host burst as the trackers keep it, decoded at its AR or AW handshake
+  typedef struct packed {
+    logic [HostIdW-1:0]    id;
+    logic [PageW-1:0]      page;
+    logic [11:0]           addr;
+    logic [11:0]           wrap_mask;
+    logic [2:0]            size;
+    logic                  fixed;
+    logic [7:0]            len;
+    logic [LineW-1:0]      first;
+    logic [LineW-1:0]      last;
+    logic [LineW-1:0]      start;
+    logic [LineCountW-1:0] count;
+  } host_txn_t;
+
   // ---------------------------------------------------------------------------
   // Near port channels and the master bundle every near source drives
   // ---------------------------------------------------------------------------
