@@ -32,6 +32,8 @@ module mtc_host_slots
   logic [ Slots-1:0]             alloc_mask;
   logic [ Slots-1:0]             free_mask;
   logic [ Slots-1:0]             rotated;
+  logic [ Slots-1:0]             kept;
+  logic [CountW-1:0]             run_from_tail;
 
   logic [ Frees-1:0]             free_q;
   logic [ Frees-1:0][ SlotW-1:0] free_base_q;
@@ -67,18 +69,23 @@ module mtc_host_slots
     end
   end
 
-  assign busy_d  = (busy_q & ~free_mask) | alloc_mask;
+  assign kept    = busy_q & ~free_mask;
+  assign busy_d  = kept | alloc_mask;
   assign tail_d  = alloc_i ? tail_q + alloc_count_i[SlotW-1:0] : tail_q;
 
-  // Free run from the new tail, registered so that acceptance reads a flop
-  assign rotated = (busy_d >> tail_d) | (busy_d << (CountW'(Slots) - {1'b0, tail_d}));
+  // Free run from the new tail, registered so that acceptance reads a flop.
+  // The search runs from the old tail, and an allocation takes the front of
+  // that run, so it only shortens the result and stays out of the search.
+  assign rotated = (kept >> tail_q) | (kept << (CountW'(Slots) - {1'b0, tail_q}));
 
   always_comb begin
-    free_run_d = CountW'(Slots);
+    run_from_tail = CountW'(Slots);
     for (int i = Slots - 1; i >= 0; i--) begin
-      if (rotated[i]) free_run_d = CountW'(i);
+      if (rotated[i]) run_from_tail = CountW'(i);
     end
   end
+
+  assign free_run_d = alloc_i ? run_from_tail - alloc_count_i : run_from_tail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
