@@ -559,7 +559,7 @@ module mtc_host_read
 
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_eligible
     assign age[i] = alloc_seq_q - fixed_q[i].seq;
-    assign r_eligible[i] = !entry_q[i].has_pred &&
+    assign r_eligible[i] = !entry_q[i].has_pred && !entry_q[i].started &&
                            ((entry_q[i].state == RdNoData) ||
                             ((entry_q[i].state == RdNear || entry_q[i].state == RdJob) &&
                              entry_q[i].start_in));
@@ -605,15 +605,50 @@ module mtc_host_read
       .filled_o         (slot_filled)
   );
 
+  // The oldest ready transaction is picked a cycle ahead, and a ready entry
+  // stays ready until it is taken. When no pick is waiting, the lowest ready
+  // tracker goes at once, so a read that becomes ready on an idle port does
+  // not lose a cycle.
+  logic                oldest_valid;
+  logic [ReadTagW-1:0] oldest_tag;
+  logic                ahead_q;
+  logic [ReadTagW-1:0] ahead_tag_q;
+  logic                first_valid;
+  logic [ReadTagW-1:0] first_tag;
+
   mtc_host_oldest #(
       .N   (ReadTrackers),
       .AgeW(ReadTagW + 1)
   ) u_pick (
       .request_i(r_eligible),
       .age_i    (age),
-      .valid_o  (pick_valid),
-      .index_o  (pick_tag)
+      .valid_o  (oldest_valid),
+      .index_o  (oldest_tag)
   );
+
+  always_comb begin
+    first_valid = 1'b0;
+    first_tag   = '0;
+    for (int i = ReadTrackers - 1; i >= 0; i--) begin
+      if (r_eligible[i]) begin
+        first_valid = 1'b1;
+        first_tag   = ReadTagW'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q     <= 1'b0;
+      ahead_tag_q <= '0;
+    end else begin
+      ahead_q     <= oldest_valid && !(pick_take && pick_tag == oldest_tag);
+      ahead_tag_q <= oldest_tag;
+    end
+  end
+
+  assign pick_valid = ahead_q || first_valid;
+  assign pick_tag   = ahead_q ? ahead_tag_q : first_tag;
 
   // Replayed lookups go oldest first too, so near reads leave in about the
   // order the ARs came. The pick is registered with its request fields. It
@@ -696,6 +731,7 @@ module mtc_host_read
   `MTC_ASSERT(ReleaseStarted, release_valid |-> entry_q[release_tag].started || pick_take, clk_i,
               rst_ni)
   `MTC_ASSERT(AllocFree, alloc |-> !lookup_busy[alloc_tag], clk_i, rst_ni)
+  `MTC_ASSERT(PickAheadReady, ahead_q |-> r_eligible[ahead_tag_q], clk_i, rst_ni)
   `MTC_ASSERT(
       StagedPredWaits,
       stage_pred_q |-> entry_q[stage_pred_tag_q].state != RdFree && !entry_q[stage_pred_tag_q].started,
