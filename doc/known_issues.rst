@@ -17,7 +17,7 @@ Missed targets
      - Reason and best figure
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
-       most 598 cycles (``make test``, ``top_perf_far_latency``). No target
+       most 599 cycles (``make test``, ``top_perf_far_latency``). No target
        is set for it.
    * - Far-page latency on dense pages (``top_perf_far_latency_dense``)
      - The last line of the densest ELF pages (520 to 725 sequences) returns
@@ -268,11 +268,6 @@ Open weaknesses
        decoder start withdraw on preemption, and the cap's reservation at the
        sweep with frame writes in the near-port round robin came after the
        last independent review and have not been reviewed in the same way.
-   * - Repeated tracker code
-     - The read and write trackers declare the same staging struct and decode
-       their bursts the same way (``mtc_host_read.sv`` and
-       ``mtc_host_write.sv``). The struct belongs in the package and has not
-       been moved yet.
    * - Allocator proof
      - No proof covers the rule that a slot is handed out at most once
        between frees. The rule rests on the allocation bitmap in the near

@@ -102,7 +102,7 @@ the requirements.
 
 | Target | Required | Measured | By |
 |---|---|---|---|
-| Random near reads, 60-cycle model, 4,096 consecutive warm pages | at least 0.9 lines per cycle | 0.928 (0.455 on a random warm page set, 0.199 with cold metadata) | `make test` (`top_perf_near_throughput`) |
+| Random near reads, 60-cycle model, 4,096 consecutive warm pages | at least 0.9 lines per cycle | 0.928 (0.450 on a random warm page set, 0.197 with cold metadata) | `make test` (`top_perf_near_throughput`) |
 | Added latency on a metadata hit | at most 6 cycles | 6 (maximum and median over 256 reads) | `make test` (`top_perf_hit_latency`) |
 | Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata hit: max 344, median 342; metadata miss: max 414, median 409; the 16 densest ELF pages (520 to 725 sequences): 429 with a miss (missed) | `make test` (`top_perf_far_latency`, `top_perf_far_latency_dense`) |
 | Any stream, however malformed | ends within 1,200 cycles | 432 cycles AR to last beat at the top level, 287 cycles after the last beat in the decoder bench; the worst legal streams end 355 cycles after their first beat in the decoder bench and return their last line 490 cycles after AR at the top level with a metadata miss | `make test` (`top_far_malformed`, `decomp_fuzz_subset`, `decomp_worst`, `top_worst_streams`) |
