@@ -113,6 +113,24 @@ decoder's paths are under decoder timing in the open weaknesses.
        ``src_rsp_o``, -20 ps
      - The arbiter selects the request combinationally from its inputs to
        the near-tier port, so the path is input to output.
+   * - ``mtc_host``, ``cfg_i`` to ``meta_req_o``, -1,050 ps, and the staged
+       write page to ``meta_req_o``, -147 ps
+     - Whether a fresh lookup goes out is decided in the allocation cycle,
+       after the page-count compare of the staged request (DECERR). The
+       compare is a 28-bit ripple chain behind the configuration port. The
+       configuration does not change in operation, so making the DECERR
+       decision at the handshake, or registering the configuration in the
+       host port, takes both paths out. That change has not been made.
+   * - ``mtc_host``, ``cfg_i`` to the tracker, lookup and error queue flops,
+       up to -419 ps
+     - The same compare and the write wait timeout compare of each lookup
+       run from the configuration port, which carries the 40% input delay
+       of a unit port. The timing report lists its 2,000 worst endpoints,
+       1,991 of them from ``cfg_i``.
+   * - ``mtc_host``, ``fwd_i`` to the write tracker state and lookups,
+       -379 ps
+     - A forwarded line that completes a read clears the hazard of a waiting
+       write in the same cycle, through the line count compare of the read.
 
 Open weaknesses
 ---------------
@@ -239,15 +257,24 @@ Open weaknesses
        and ``host_ram`` checks that tiling against a reference array in
        simulation. Its area and timing in the flow have not been measured.
    * - Tracker and metadata timing
-     - The tracker compares a new AR or AW with every tracker in its
-       handshake cycle and keeps the result with the staged request, so the
-       allocation cycle no longer carries the hazard compares. The same-ID
-       predecessor search, the oldest-first picks and the lookup request into
-       metadata stage 0 still share that cycle, and metadata stage 1 (tag
-       compare, flag and lock lookups, MSHR and victim matches and the
-       decision) is not pipelined further. A metadata hit already uses all 6
-       cycles the target allows (``top_perf_hit_latency``), so a stage added
-       on the hit path would miss it. Neither unit has a timing figure yet.
+     - The tracker works out in the handshake cycle which older writes a new
+       AR or AW waits for and which older transaction of its ID it follows,
+       and keeps both with the staged request. A read follows that
+       predecessor only until it starts its beats, because the beat builder
+       sends one burst at a time. The oldest ready read and the replayed
+       lookups are picked a cycle ahead, slot frees take effect a cycle
+       late, and the decision to look up at once reads only the registered
+       hazard sets. A transaction whose last hazard clears in its allocation
+       cycle therefore goes the replay way, about three cycles later. Every
+       register-to-register path of the host port passes, with 97 ps to
+       spare on the R beat builder (an OpenSTA run of the netlist of ``make
+       synth MTC_UNIT=mtc_host`` limited to register paths). The paths that
+       fail start at ports and are listed under failing timing paths.
+       Metadata stage 1 (tag compare, flag and lock lookups, MSHR and victim
+       matches and the decision) is not pipelined further. A metadata hit
+       already uses all 6 cycles the target allows
+       (``top_perf_hit_latency``), so a stage added on the hit path would
+       miss it. The metadata unit has no timing figure yet.
    * - Metadata flag arrays
      - The referenced, incompressible and PLRU bits of the 1,024 cache sets
        are in a 1,024 by 11 register file (eight ``fakeregfile_128x64``

@@ -146,7 +146,7 @@ models are in `syn/macros.v`.
 | `mtc_comp` | 125,377 | 32,161 | 64 `fakeregfile_128x64` | -151 | 103 | 682 s |
 | `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
 | `mtc_decomp` | 168,795 | not read | 28 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | -535 | 203 | about 43 min wall |
-| `mtc_host` | not finished | | | | | |
+| `mtc_host` | 202,649 | 33,051 | 25 `fakeregfile_64x64` | -1,050 | 2,000 or more | 1,548 s |
 | `mtc_meta` | not finished | | | | | over an hour |
 | `mtc_top` | not finished | | | | | stopped at 3 hours |
 
@@ -161,9 +161,14 @@ stay in 8,192 flops, but the unit's mapping still had not finished after an
 hour (see the known issues). Moving the host write buffer from 64 byte lanes
 in flops to nine `fakeregfile_64x64` macros behind a masked RAM wrapper took
 the host port from about 300,000 to 222,000 generic gates before mapping.
-That mapping was stopped, unfinished, after 20 minutes. A unit's ports carry the
-same 40% budget as the block's, so a combinational path from an input to an
-output of a unit has only 450 ps. The failing paths are listed in the known
+That mapping was stopped, unfinished, after 20 minutes. With the trackers'
+burst fields kept apart from their state, so that a release no longer clears
+them and they need no multiplexer per bit, ABC mapped the unit in 1,285 s of
+CPU time (49 minutes wall on a loaded machine). Every path between two of its
+registers passes (an OpenSTA run of that netlist limited to such paths), and
+every failing path starts at an input port or ends at `meta_req_o`. A unit's
+ports carry the same 40% budget as the block's, so a combinational path from
+an input to an output of a unit has only 450 ps. The failing paths are listed in the known
 issues.
 
 `make gates` simulates the netlist of `make synth` in Icarus with the ASAP7
