@@ -118,9 +118,11 @@ decoder's paths are under decoder timing in the open weaknesses.
      - Whether a fresh lookup goes out is decided in the allocation cycle,
        after the page-count compare of the staged request (DECERR). The
        compare is a 28-bit ripple chain behind the configuration port. The
-       configuration does not change in operation, so making the DECERR
-       decision at the handshake, or registering the configuration in the
-       host port, takes both paths out. That change has not been made.
+       second figure is from an OpenSTA run of the same netlist that reports
+       register-to-output paths alone. The configuration does not change in
+       operation, so making the DECERR decision at the handshake, or
+       registering the configuration in the host port, takes both paths out.
+       That change has not been made.
    * - ``mtc_host``, ``cfg_i`` to the tracker, lookup and error queue flops,
        up to -419 ps
      - The same compare and the write wait timeout compare of each lookup
