@@ -257,7 +257,9 @@ Open weaknesses
      - The write buffer (64 lines of data and strobes, 36,864 bits) sits
        on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
        and ``host_ram`` checks that tiling against a reference array in
-       simulation. Its area and timing in the flow have not been measured.
+       simulation. ``make synth MTC_UNIT=mtc_host`` places 25 such macros,
+       nine for this buffer and sixteen for the two read banks. The buffer's
+       own area and timing have not been read out of that run.
    * - Tracker and metadata timing
      - The tracker works out in the handshake cycle which older writes a new
        AR or AW waits for and which older transaction of its ID it follows,
