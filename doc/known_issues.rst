@@ -17,7 +17,7 @@ Missed targets
      - Reason and best figure
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
-       most 598 cycles (``make test``, ``top_perf_far_latency``). No target
+       most 599 cycles (``make test``, ``top_perf_far_latency``). No target
        is set for it.
    * - Cover points
      - ``make coverage`` reaches 98.6% of the RTL's lines and 98.2% of its
@@ -83,6 +83,26 @@ decoder has no failing path (see decoder timing in the open weaknesses).
        ``src_rsp_o``, -20 ps
      - The arbiter selects the request combinationally from its inputs to
        the near-tier port, so the path is input to output.
+   * - ``mtc_host``, ``cfg_i`` to ``meta_req_o``, -1,050 ps, and the staged
+       write page to ``meta_req_o``, -147 ps
+     - Whether a fresh lookup goes out is decided in the allocation cycle,
+       after the page-count compare of the staged request (DECERR). The
+       compare is a 28-bit ripple chain behind the configuration port. The
+       second figure is from an OpenSTA run of the same netlist that reports
+       register-to-output paths alone. The configuration does not change in
+       operation, so making the DECERR decision at the handshake, or
+       registering the configuration in the host port, takes both paths out.
+       That change has not been made.
+   * - ``mtc_host``, ``cfg_i`` to the tracker, lookup and error queue flops,
+       up to -419 ps
+     - The same compare and the write wait timeout compare of each lookup
+       run from the configuration port, which carries the 40% input delay
+       of a unit port. The timing report lists its 2,000 worst endpoints,
+       1,991 of them from ``cfg_i``.
+   * - ``mtc_host``, ``fwd_i`` to the write tracker state and lookups,
+       -379 ps
+     - A forwarded line that completes a read clears the hazard of a waiting
+       write in the same cycle, through the line count compare of the read.
 
 Open weaknesses
 ---------------
@@ -215,14 +235,23 @@ Open weaknesses
      - The write buffer (64 lines of data and strobes, 36,864 bits) sits
        on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
        and ``host_ram`` checks that tiling against a reference array in
-       simulation. Its area and timing in the flow have not been measured.
+       simulation. ``make synth MTC_UNIT=mtc_host`` places 25 such macros,
+       nine for this buffer and sixteen for the two read banks. The buffer's
+       own area and timing have not been read out of that run.
    * - Tracker timing
-     - The tracker compares a new AR or AW with every tracker in its
-       handshake cycle and keeps the result with the staged request, so the
-       allocation cycle no longer carries the hazard compares. The same-ID
-       predecessor search, the oldest-first picks and the lookup request into
-       metadata stage 0 still share that cycle. The tracker has no timing
-       figure yet.
+     - The tracker works out in the handshake cycle which older writes a new
+       AR or AW waits for and which older transaction of its ID it follows,
+       and keeps both with the staged request. A read follows that
+       predecessor only until it starts its beats, because the beat builder
+       sends one burst at a time. The oldest ready read and the replayed
+       lookups are picked a cycle ahead, slot frees take effect a cycle
+       late, and the decision to look up at once reads only the registered
+       hazard sets. A transaction whose last hazard clears in its allocation
+       cycle therefore goes the replay way, about three cycles later. Every
+       register-to-register path of the host port passes, with 97 ps to
+       spare on the R beat builder (an OpenSTA run of the netlist of ``make
+       synth MTC_UNIT=mtc_host`` limited to register paths). The paths that
+       fail start at ports and are listed under failing timing paths.
    * - Metadata timing
      - ``make synth MTC_UNIT=mtc_meta`` passes every register-to-register
        path at 2,500 ps before placement, the worst with 550 ps (a stage 1
@@ -246,11 +275,6 @@ Open weaknesses
        second demotion on the compressor and the sweep's dry page table came after
        the last independent review and have not been reviewed in the same
        way.
-   * - Repeated tracker code
-     - The read and write trackers declare the same staging struct and decode
-       their bursts the same way (``mtc_host_read.sv`` and
-       ``mtc_host_write.sv``). The struct belongs in the package and has not
-       been moved yet.
    * - Allocator proof
      - No proof covers the rule that a slot is handed out at most once
        between frees. The rule rests on the allocation bitmap in the near

@@ -102,7 +102,7 @@ the requirements.
 
 | Target | Required | Measured | By |
 |---|---|---|---|
-| Random near reads, 60-cycle model, 4,096 consecutive warm pages | at least 0.9 lines per cycle | 0.928 (0.455 on a random warm page set, 0.199 with cold metadata) | `make test` (`top_perf_near_throughput`) |
+| Random near reads, 60-cycle model, 4,096 consecutive warm pages | at least 0.9 lines per cycle | 0.928 (0.450 on a random warm page set, 0.197 with cold metadata) | `make test` (`top_perf_near_throughput`) |
 | Added latency on a metadata hit | at most 6 cycles | 6 (maximum and median over 256 reads) | `make test` (`top_perf_hit_latency`) |
 | Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata hit: max 341, median 339; metadata miss: max 408, median 406; the 16 densest ELF pages (520 to 725 sequences): max 342 with a hit, 409 with a miss | `make test` (`top_perf_far_latency`, `top_perf_far_latency_dense`) |
 | Any stream, however malformed | ends within 1,200 cycles | 439 cycles AR to last beat at the top level, 281 cycles after the last beat in the decoder bench; the worst legal streams end 356 cycles after their first beat in the decoder bench and return their last line 491 cycles after AR at the top level with a metadata miss | `make test` (`top_far_malformed`, `decomp_fuzz_subset`, `decomp_worst`, `top_worst_streams`) |
@@ -146,7 +146,7 @@ models are in `syn/macros.v`.
 | `mtc_comp` | 125,377 | 32,161 | 64 `fakeregfile_128x64` | -151 | 103 | 682 s |
 | `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
 | `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
-| `mtc_host` | not finished | | | | | |
+| `mtc_host` | 202,649 | 33,051 | 25 `fakeregfile_64x64` | -1,050 | 2,000 or more | 1,548 s |
 | `mtc_meta` | 65,980 | 63,549 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -43.6 | 3 | 598 s |
 | `mtc_top` | not finished | | | | | stopped at 3 hours |
 
@@ -160,9 +160,14 @@ are input-to-output paths to the request ready outputs (see the known
 issues). Moving the host write buffer from 64 byte lanes
 in flops to nine `fakeregfile_64x64` macros behind a masked RAM wrapper took
 the host port from about 300,000 to 222,000 generic gates before mapping.
-That mapping was stopped, unfinished, after 20 minutes. A unit's ports carry the
-same 40% budget as the block's, so a combinational path from an input to an
-output of a unit has only 450 ps. The failing paths are listed in the known
+That mapping was stopped, unfinished, after 20 minutes. With the trackers'
+burst fields kept apart from their state, so that a release no longer clears
+them and they need no multiplexer per bit, ABC mapped the unit in 1,285 s of
+CPU time (49 minutes wall on a loaded machine). Every path between two of its
+registers passes (an OpenSTA run of that netlist limited to such paths), and
+every failing path starts at an input port or ends at `meta_req_o`. A unit's
+ports carry the same 40% budget as the block's, so a combinational path from
+an input to an output of a unit has only 450 ps. The failing paths are listed in the known
 issues.
 
 `make gates` simulates the netlist of `make synth` in Icarus with the ASAP7
