@@ -273,3 +273,125 @@ stalls, so its beat counts are lower bounds.
        registers are unchanged.
      - ``top_bw_cap_change`` (new), register writes under traffic,
        ``migrate_unit_s1`` and ``migrate_unit_s2`` (depth clamp)
+
+Metadata flag file, decoder start withdraw and cap reservation
+--------------------------------------------------------------
+
+Three later changes were reviewed the same way: the referenced,
+incompressible and PLRU bits in a register file read in stage 0 with a bypass
+of the stage 1 write, the withdraw of a decoder start on preemption or on a
+job's watchdog, and the cap's reservation at the sweep with frame writes in
+the near-port round robin. We worked cases on one cache set in consecutive
+cycles, jobs that meet in the decoder, watchdogs that fire before, at and
+after the decoder takes a start, sweep locks that meet demand requests, and
+register writes under started jobs. Each case below is a top-level test, and
+its expectations come from the interface specification and the reference
+model.
+
+We also recomputed the reservation. A demotion reads 64 frame lines (4,096
+bytes) and writes at most 112 far beats (3,584 bytes), and a background
+promotion reads at most 112 far beats and writes 64 frame lines, so 7,680
+bytes cover the largest job of either kind. A bucket of 16,384 bytes admits
+two jobs (15,360 bytes reserved), and the third must wait for refills. This
+holds only while a refill never lowers the level below the bytes still
+reserved, which ``top_bw_cut_under_jobs`` checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - Two reads (lines 60 to 63) of two FAR pages are accepted in the same
+       cycle, with 60 cycles of near and far latency and ``JOB_TIMEOUT``
+       between 100 and 330. The second job holds its stream buffer and waits
+       for the decoder while the first decodes, and its watchdog fires. Both
+       jobs log ``JOB_TIMEOUT``. The first read returns four poisoned beats,
+       but the second read never gets a beat, so the host port holds it for
+       good. With ``JOB_TIMEOUT`` from 345 up both reads end.
+     - serious
+     - Open. A demand job withdrawn before its decode starts must still
+       poison the lines it owes its read, as a timed-out job does once it
+       decodes. A single job that times out before its far beats arrive
+       ends correctly (R4-3).
+     - ``top_withdraw_watchdog`` (known), which sweeps ``JOB_TIMEOUT`` from
+       100 to 700 and also lowers it in the middle of jobs
+   * - R4-2
+     - A single demand read with 60 cycles of near and far latency and
+       ``JOB_TIMEOUT`` 250 times out in the middle of its decode. Its poison
+       and log are correct, and every frame write it issued answers OKAY,
+       yet its frame is retired (``ErrRetired``) and ``FREE_FRAMES`` drops
+       by one. The same happens at ``JOB_TIMEOUT`` 200 to 350, and to
+       background promotions (22 frames retired over 25 timeouts in
+       ``top_reservation_return``). Every job that times out mid-decode
+       costs a frame.
+     - minor
+     - Open. A frame whose writes all answer must come back through the
+       delayed free path after its last B, as row DR-3 states. Only a
+       failed or missing write response retires it.
+     - ``top_timeout_mid_decode`` (known)
+   * - R4-3
+     - One demand read at a time with 800 cycles of far latency and
+       ``JOB_TIMEOUT`` 300, so the watchdog fires before any far beat
+       arrives and no frame write was issued.
+     - none
+     - No change, the case holds. Every read ends fully poisoned, the page
+       stays FAR and reads back, nothing is retired and ``FREE_FRAMES``
+       comes back.
+     - ``top_timeout_before_decode`` (passes)
+   * - R4-4
+     - Reads, host writes, fills and evictions of 16 pages in two
+       neighbouring sets, accepted back to back, so the stage 1 write and the
+       stage 0 read of one set meet in the same cycle and fills land in ways
+       whose last page had ``incompressible`` set. Then ``QUARANTINE`` of two
+       NEAR pages of the set while other pages of it are read, and
+       ``RELEASE``.
+     - none
+     - No change, the case holds. After every flush, ``incompressible`` is
+       set exactly on pages that had it and were never written, and
+       ``referenced`` on every page accessed. A quarantined NEAR page keeps
+       its frame valid, and the two releases return exactly two frames.
+     - ``top_flags_same_set`` (passes)
+   * - R4-5
+     - Demand reads issued 0 to 420 cycles after a background stream's
+       first far AR, so they preempt background promotions before and after
+       the decoder has taken their start.
+     - none
+     - No change, the case holds. All 24 reads return their data within
+       1,200 cycles of AR (at most 461), 48 promotions are preempted and
+       none times out.
+     - ``top_preempt_withdraw`` (passes)
+   * - R4-6
+     - With ``BW_BYTES`` = ``BW_BURST`` = 7,680 the sweep waits unlocked at
+       its next page until the refill. A demand read of that page 8 to 700
+       cycles before the refill makes the sweep's lock meet a locked or
+       changed page. A reservation not given back then stops every later
+       background job.
+     - none
+     - No change, the case holds. The demand read wins in 7 of 8 trials,
+       the sweep goes on to the next page at the next refill, and it never
+       streams a page that the demand read has brought near.
+     - ``top_sweep_lock_meets_demand`` (passes)
+   * - R4-7
+     - A reservation is returned after each way a background job can end
+       early: a preemption, background jobs whose watchdog fires (at
+       ``JOB_TIMEOUT`` 160), the sweep switched off in the middle of its
+       jobs, and the ``ZERO_PAGE``, ``INCOMPRESSIBLE`` and ``ABORT``
+       outcomes. After each, the bucket is set to exactly one admission.
+     - none
+     - No change, the case holds. A background burst follows within 100
+       cycles of the sweep being enabled after each.
+     - ``top_reservation_return``, ``top_preempt_withdraw`` (pass)
+   * - R4-8
+     - ``BW_BURST`` is cut from 16,384 to 1,024 in the cycle the first of
+       two admitted demotions reads its frame, so the level stays at the
+       reserved bytes while refills arrive.
+     - none
+     - No change, the case holds. The second demotion reads its frame 690
+       cycles after the cut, no third job starts in the 12,000 cycles that
+       follow, and demotions resume once ``BW_BURST`` is restored.
+     - ``top_bw_cut_under_jobs`` (passes)

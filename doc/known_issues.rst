@@ -82,6 +82,17 @@ Failing tests
        fill, 8 to the far AR, 61 to the first far beat, 292 from there to the
        frame write of line 63 and 2 to R (design review row R3-1). With a hit
        the worst is 362.
+   * - ``top_withdraw_watchdog``
+     - Two demand reads of FAR pages start together, and the second job's
+       watchdog fires while its start waits for the decoder. The job is
+       withdrawn and logs ``JOB_TIMEOUT``, but its read never gets a beat and
+       the host watchdog of the testbench fires (``JOB_TIMEOUT`` 100 to 330,
+       design review row R4-1).
+   * - ``top_timeout_mid_decode``
+     - A demand job that times out in the middle of its decode retires its
+       frame (``ErrRetired``), although every write to the frame answers
+       OKAY, so ``FREE_FRAMES`` drops by one per timeout (design review row
+       R4-2).
    * - ``comp_synthetic_rate``
      - Literals are packed only once the match that ends their run has been
        found, at 16 bytes a cycle, so a long literal run that ends late in
@@ -263,11 +274,6 @@ Open weaknesses
        machine. Moving valid and dirty to RAM
        as well would need a walk in place of the clear and a read port for
        the scan.
-   * - Review of the latest changes
-     - The metadata flags in a register file with their stage 0 bypass, the
-       decoder start withdraw on preemption, and the cap's reservation at the
-       sweep with frame writes in the near-port round robin came after the
-       last independent review and have not been reviewed in the same way.
    * - Repeated tracker code
      - The read and write trackers declare the same staging struct and decode
        their bursts the same way (``mtc_host_read.sv`` and
