@@ -403,3 +403,46 @@ TOP_TEST(lookup_meets_command) {
   print_stats(bench, "lookup_meets_command");
   bench.audit();
 }
+
+// Two reads of one FAR page with no free frame: the second waits for the first serve job and is served again
+TOP_TEST(serve_same_page) {
+  Layout& l = bench.model.layout;
+  l.page_count = 256;
+  l.frame_count = 8;
+  bench.clear_table();
+  preload_near_range(bench, 0, 8);
+  auto contents = far_contents(8);
+  std::vector<uint64_t> pages;
+  for (unsigned i = 0; i < 8; i++) {
+    bench.preload_far(64 + i, contents[i], i % 2);
+    pages.push_back(64 + i);
+  }
+  bench.start();
+  TB_CHECK(bench.apb_read(MTC_FREE_FRAMES) == 0, "FREE_FRAMES %u with every frame preloaded",
+           bench.apb_read(MTC_FREE_FRAMES));
+  bench.host.config.valid_percent = 100;
+
+  for (uint64_t page : pages) {
+    bench.host.push(line_read(1, page, 0, 32));
+    bench.host.push(line_read(2, page, 32, 32));
+    if (page % 2) bench.host.push(line_read(3, page, 63, 1));
+    bench.drain();
+  }
+  auto counters = bench.read_counters();
+  tb_note("serve_same_page: %zu FAR pages read by two or three reads at once, SERVE %u PROMOTION %u", pages.size(),
+          counters[MTC_CNT_SERVE], counters[MTC_CNT_PROMOTION]);
+  TB_CHECK(counters[MTC_CNT_PROMOTION] == 0, "PROMOTION %u without a free frame", counters[MTC_CNT_PROMOTION]);
+  TB_CHECK(counters[MTC_CNT_SERVE] >= pages.size(), "SERVE %u for %zu pages", counters[MTC_CNT_SERVE], pages.size());
+  expect_log_codes(bench, "serve_same_page", {});
+
+  // A served page stays FAR with its reference bit set
+  uint32_t status = bench.command(MTC_OP_FLUSH);
+  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "FLUSH ended with CMD_STATUS %#x", status);
+  for (uint64_t page : pages) {
+    EntryFields f = unpack_fields(bench.read_raw_entry(page));
+    TB_CHECK(f.state == kFar && f.referenced, "served page %#llx is %s with referenced %d",
+             (unsigned long long)page, state_name(f.state), f.referenced);
+  }
+  print_stats(bench, "serve_same_page");
+  bench.audit();
+}
