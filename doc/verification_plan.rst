@@ -191,6 +191,20 @@ models.
      - every beat poisoned, the write answers SLVERR, no far read, one log entry with its syndrome and one count per page
    * - far pages stored as nothing but minimum sequences, at offsets 1 to 15 and at offset 1 throughout, read with a metadata miss at 60 cycles of near and far latency
      - the last line within 1,200 cycles of AR, with the data liblz4 decodes
+   * - host requests, fills and evictions of one cache set in consecutive cycles, then ``QUARANTINE`` and ``RELEASE`` of NEAR pages of the set
+     - after each flush ``incompressible`` and ``referenced`` in the table are as the accesses left them, and each release returns its frame
+   * - ``JOB_TIMEOUT`` swept from 100 to 700 cycles, and lowered mid-job, under two and three demand reads that meet in the decoder
+     - every read ends with data or poison, the pages stay FAR and read back, and every frame is NEAR, free or retired
+   * - demand reads at stepped delays after a background stream starts, sweep locks that meet demand reads, background watchdogs, the sweep switched off mid-job and every demotion outcome
+     - every read returns its data, and afterwards a bucket of exactly 7,680 bytes still admits a background job
+   * - ``BW_BURST`` cut to 1,024 while two demotions hold their reservations
+     - both finish, and no further job starts until the depth is restored
+   * - writes with AWLEN 255 at sizes 0 to 4 on NEAR, ZERO and FAR pages
+     - OKAY, and the data the model predicts
+   * - far streams with a matching CRC that end short of 4,096 bytes, carry a length field of 17 to 3,500 extension bytes, or are cut short by their stored length
+     - every line from the first one not decoded is poisoned, one log entry with a format code (``ErrFmtShort`` for the short blocks), page QUARANTINED
+   * - demotions of a class whose two slots are taken, then a release of one of them
+     - ``EMPTY_RING`` with the pages NEAR and their frames kept, then exactly one demotion
 
 Targets
 -------
