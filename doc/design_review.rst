@@ -395,3 +395,17 @@ reserved, which ``top_bw_cut_under_jobs`` checks.
        cycles after the cut, no third job starts in the 12,000 cycles that
        follow, and demotions resume once ``BW_BURST`` is restored.
      - ``top_bw_cut_under_jobs`` (passes)
+   * - R4-9
+     - A host write to a FAR page while the far tier answers in 800 cycles
+       and ``JOB_TIMEOUT`` is 300. The write promotion times out before its
+       stream arrives and leaves the page FAR, the write looks the page up
+       again and starts another promotion, and so on (25 timeouts in 6,900
+       cycles). The write is held as long as the far tier stays slower than
+       ``JOB_TIMEOUT``, and every retry that times out in the middle of its
+       decode also retires a frame (R4-2). Three writes of FAR pages at
+       ``JOB_TIMEOUT`` 100 to 300 and 60 cycles of latency get no B either.
+     - serious
+     - Open. A write whose promotion fails by timeout should answer SLVERR,
+       as the job table gives for a failed write promotion, for the same
+       reason that a failed zero fill must not replay.
+     - ``top_timeout_write_far``, ``top_withdraw_watchdog_writes`` (known)

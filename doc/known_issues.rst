@@ -93,6 +93,12 @@ Failing tests
        frame (``ErrRetired``), although every write to the frame answers
        OKAY, so ``FREE_FRAMES`` drops by one per timeout (design review row
        R4-2).
+   * - ``top_timeout_write_far``, ``top_withdraw_watchdog_writes``
+     - A host write to a FAR page whose promotion passes ``JOB_TIMEOUT`` is
+       not answered. The page stays FAR, the write looks it up again and
+       starts a new promotion, which times out the same way (25 timeouts in
+       6,900 cycles at ``JOB_TIMEOUT`` 300 with 800 cycles of far latency,
+       design review row R4-9).
    * - ``comp_synthetic_rate``
      - Literals are packed only once the match that ends their run has been
        found, at 16 bytes a cycle, so a long literal run that ends late in

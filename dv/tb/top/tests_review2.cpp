@@ -249,6 +249,7 @@ TOP_TEST(withdraw_watchdog) {
   const unsigned stride = unsigned(bench.args.num("stride", 6));
   const unsigned rounds = (last - first) / stride + 1;
   const unsigned together = unsigned(bench.args.num("together", 3));
+  const bool writes = bench.args.has("writes");
   l.page_count = 64 + 3 * rounds;
   l.frame_count = 3 * rounds + 16;
   bench.clear_table();
@@ -277,7 +278,7 @@ TOP_TEST(withdraw_watchdog) {
       auto& info = bench.model.page(page);
       info.may_error = true;
       info.quarantine_on_error = false;
-      auto read = line_read(uint8_t(k), page, 60, 4);
+      auto read = writes ? line_write(bench.rng, uint8_t(k), page, 60, 4) : line_read(uint8_t(k), page, 60, 4);
       reads.push_back(read);
       bench.host.push(read);
     }
@@ -297,12 +298,17 @@ TOP_TEST(withdraw_watchdog) {
       std::string text;
       for (auto& read : reads)
         text += " [page " + std::to_string(read->page()) + (read->accepted ? " accepted" : " not accepted") + ", " +
-                std::to_string(read->beats_seen) + " of 4 beats]";
+                (read->write ? std::string(read->done ? "B seen" : "no B") : std::to_string(read->beats_seen) +
+                 " of 4 beats") + "]";
       tb_fail("JOB_TIMEOUT %u%s: reads of FAR pages still open 15,000 cycles after they were issued:%s",
               timeout, mid_job ? " (written mid-job)" : "", text.c_str());
     }
     bench.drain();
     for (auto& read : reads) {
+      if (read->write) {
+        read->bresp == kOkay ? clean++ : full++;
+        continue;
+      }
       unsigned poisoned = read->poisoned_beats();
       poisoned == read->rpoison.size() ? full++ : poisoned ? partial++ : clean++;
       slowest = std::max(slowest, read->done_cycle - read->accept_cycle);
@@ -732,5 +738,56 @@ TOP_TEST(timeout_before_decode) {
   bench.drain(100000);
   bench.near.on_aw = nullptr;
   print_stats(bench, "timeout_before_decode");
+  bench.audit();
+}
+
+// R4-9: a host write to a FAR page whose promotion times out. The page stays FAR, and the write must end rather
+// than replay into a new promotion that times out the same way.
+TOP_TEST(timeout_write_far) {
+  Layout& l = bench.model.layout;
+  l.page_count = 256;
+  l.frame_count = 32;
+  bench.clear_table();
+  preload_near_range(bench, 0, 4);
+  auto contents = far_contents(2);
+  for (unsigned i = 0; i < 2; i++) bench.preload_far(64 + i, contents[i]);
+  const unsigned far_latency = unsigned(bench.args.num("far_latency", 800));
+  const uint32_t timeout = uint32_t(bench.args.num("timeout", 300));
+  bench.far.config.latency_min = bench.far.config.latency_max = far_latency;
+  bench.far.config.ready_percent = 100;
+  bench.start();
+  bench.host.config.bready_percent = 100;
+  bench.apb_write(MTC_JOB_TIMEOUT, timeout);
+  uint32_t free_before = bench.apb_read(MTC_FREE_FRAMES);
+
+  auto& info = bench.model.page(64);
+  info.may_error = true;
+  info.quarantine_on_error = false;
+  auto write = line_write(bench.rng, 1, 64, 10, 1);
+  bench.host.push(write);
+  const uint64_t bound = 3 * (uint64_t(timeout) + far_latency + kStreamBound);
+  uint64_t pushed = bench.cycle;
+  bench.watchdog_cycles = 4 * bound;
+  while (!write->done && bench.cycle - pushed < bound) bench.run(10);
+  bench.run(far_latency + 400);
+  auto counters = bench.read_counters();
+  tb_note("timeout_write_far: JOB_TIMEOUT %u, far latency %u: write %s after %llu cycles, JOB_TIMEOUT %u RETIRED %u, "
+          "FREE_FRAMES %u before and %u after",
+          timeout, far_latency, write->done ? (write->bresp == kOkay ? "OKAY" : "SLVERR") : "not answered",
+          (unsigned long long)(bench.cycle - pushed), counters[MTC_CNT_JOB_TIMEOUT], counters[MTC_CNT_RETIRED],
+          free_before, bench.apb_read(MTC_FREE_FRAMES));
+  TB_CHECK(write->done, "the write to a FAR page has no B %llu cycles after it was issued, after %u promotions timed "
+           "out",
+           (unsigned long long)bound, counters[MTC_CNT_JOB_TIMEOUT]);
+  TB_CHECK(counters[MTC_CNT_RETIRED] == 0, "%u frames retired", counters[MTC_CNT_RETIRED]);
+
+  // With the normal bound the page is promoted and keeps any write that answered OKAY
+  bench.apb_write(MTC_JOB_TIMEOUT, MTC_JOB_TIMEOUT_RESET);
+  bench.far.config.latency_min = bench.far.config.latency_max = 60;
+  info.may_error = false;
+  bench.host.push(line_read(2, 64, 0, 64));
+  bench.drain(100000);
+  bench.pop_log();
+  print_stats(bench, "timeout_write_far");
   bench.audit();
 }
