@@ -43,7 +43,6 @@ void expect_log_codes(Bench& bench, const char* name, const std::set<unsigned>& 
 // Background bursts at the memory ports, seen in the cycle their VALID is first asserted
 struct BackgroundWatch {
   uint64_t bursts = 0;
-  uint64_t far_reads = 0;
   uint64_t last_cycle = 0;
   bool pending[4] = {};
   std::function<void(uint64_t addr)> on_far_read;
@@ -52,10 +51,7 @@ struct BackgroundWatch {
     if (valid && !pending[index] && background) {
       bursts++;
       last_cycle = bench.cycle;
-      if (index == 2) {
-        far_reads++;
-        if (on_far_read) on_far_read(addr);
-      }
+      if (index == 2 && on_far_read) on_far_read(addr);
     }
     pending[index] = valid && !ready;
   }
@@ -300,7 +296,7 @@ TOP_TEST(withdraw_watchdog) {
         text += " [page " + std::to_string(read->page()) + (read->accepted ? " accepted" : " not accepted") + ", " +
                 (read->write ? std::string(read->done ? "B seen" : "no B") : std::to_string(read->beats_seen) +
                  " of 4 beats") + "]";
-      tb_fail("JOB_TIMEOUT %u%s: reads of FAR pages still open 15,000 cycles after they were issued:%s",
+      tb_fail("JOB_TIMEOUT %u%s: requests to FAR pages still open 15,000 cycles after they were issued:%s",
               timeout, mid_job ? " (written mid-job)" : "", text.c_str());
     }
     bench.drain();
