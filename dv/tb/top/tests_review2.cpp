@@ -666,9 +666,9 @@ TOP_TEST(sweep_lock_meets_demand) {
   bench.audit();
 }
 
-// R4-3 and R4-2: one demand read at a time whose watchdog fires while its far beats are still on their way, so before its
-// decode starts, or with +far_latency=60 in the middle of its decode. The read must end, and the frame the job
-// took must come back, because every write to it answers.
+// R4-3 and R4-2: one demand read at a time whose watchdog fires while its far beats are still on their way, so
+// before its decode starts, or with +far_latency=60 in the middle of its decode. The read must end, and the frame
+// the job took must come back, because every write to it answers.
 TOP_TEST(timeout_before_decode) {
   Layout& l = bench.model.layout;
   l.page_count = 256;
