@@ -159,9 +159,10 @@ TOP_TEST(fmt_short_length) {
                                            MTC_ERR_FMT_SHORT, MTC_ERR_FMT_LENGTH_FIELD};
 
   // Legal sequences that stop at 3,020 and at 4,095 bytes
-  cases.push_back(Case{"block of 3,020 bytes",
-                       encode_block({Piece{random_bytes(bench.rng, 100), 50, 2900}, Piece{random_bytes(bench.rng, 20)}}),
-                       {MTC_ERR_FMT_SHORT}});
+  cases.push_back(Case{
+      "block of 3,020 bytes",
+      encode_block({Piece{random_bytes(bench.rng, 100), 50, 2900}, Piece{random_bytes(bench.rng, 20)}}),
+      {MTC_ERR_FMT_SHORT}});
   cases.push_back(Case{"block of 4,095 bytes",
                        encode_block({Piece{random_bytes(bench.rng, 64), 64, 4000}, Piece{random_bytes(bench.rng, 31)}}),
                        {MTC_ERR_FMT_SHORT}});
