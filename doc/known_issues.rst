@@ -28,18 +28,32 @@ Missed targets
        ordinary pages). Planning four sequences a beat, as the design review
        proposes, has not been built.
    * - Cover points
-     - ``make coverage`` reaches 98.6% of the RTL's lines and 98.2% of its
+     - ``make coverage`` reached 98.6% of the RTL's lines and 98.2% of its
        branches over the whole test list, above the 90% target, with no
-       exclusion. Of the 134 cover bins of ``dv/cover/mtc_cover.sv``, 126
-       are hit. Not hit at the top level: a write with AWLEN 255
-       (``c_awlen_255``), the decoder ending on ``ErrFmtShort`` or
-       ``ErrFmtLengthField`` (``cg_errors.cp_decoded`` bins 7 and 9) and the
-       same two codes in the log (``cp_logged`` bins 12 and 22), a host
-       lookup answered as failed (``c_meta_failed``), a migration request
-       told to retry on a lock (``cg_retry.cp_migrate.locked``) and the
-       empty-ring event (``c_empty_ring``), which only
-       ``top_empty_ring_storm`` raises and a failing test writes no coverage
-       data. The bins count in order of the values they list.
+       exclusion, and 126 of the 134 cover bins of ``dv/cover/mtc_cover.sv``.
+       Four of the eight bins it missed are now hit by passing tests:
+       ``c_awlen_255`` (``top_awlen_255``), ``ErrFmtShort`` in
+       ``cg_errors.cp_decoded`` and ``cp_logged`` (``top_fmt_short_length``)
+       and ``c_empty_ring`` (``top_empty_ring_single``). We checked this with
+       the top bench built with Verilator's ``--coverage-user`` and the new
+       tests alone. ``make coverage`` has not been run again. Four bins
+       stay unhit. ``ErrFmtLengthField`` (``cp_decoded`` bin 9,
+       ``cp_logged`` bin 22) is never raised. Literal and match length
+       fields of 17 to 3,500 extension bytes, ending inside the stream or
+       running to its stored length, end on ``ErrFmtLiteralOver`` or
+       ``ErrFmtMatchOver``, and the specification does not say which stream
+       must raise it. A host lookup answered as failed (``c_meta_failed``)
+       and a migration request told to retry on a lock
+       (``cg_retry.cp_migrate.locked``) were not reached by lookups that
+       meet ``QUARANTINE`` commands and uncorrectable fills, sweep locks that
+       meet demand reads (``top_sweep_lock_meets_demand``) or serve jobs of
+       one page (``top_serve_same_page``). The metadata unit bench accepts
+       only Ok, Job or Retry for a lookup and Ok or Failed for a sweep lock,
+       so both bins may be unreachable by design. The bins count in order of
+       the values they list. ``cp_decoded`` bin 8 (``ErrFarSlverr``) counts
+       one hit in each of these tests, although none injects a far error,
+       so the decoder's done output appears to be sampled valid once per run
+       outside a decode.
 
 Failing tests
 -------------
