@@ -41,11 +41,24 @@ module mtc_cover
 );
   localparam int unsigned FarIds = 2 ** FarIdW;
 
+  // Flops of the block start from random values, so nothing is sampled before the first reset has been released.
+  // The initial value is safe here because this module is never synthesized.
+  logic armed_q;
+  logic live;
+
+  initial armed_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (rst_n) armed_q <= 1'b1;
+  end
+
+  assign live = armed_q && rst_n;
+
   logic ar_fire;
   logic aw_fire;
 
-  assign ar_fire = host_arvalid_i && host_arready_o;
-  assign aw_fire = host_awvalid_i && host_awready_o;
+  assign ar_fire = live && host_arvalid_i && host_arready_o;
+  assign aw_fire = live && host_awvalid_i && host_awready_o;
 
   // Burst types and sizes
   covergroup cg_read_burst @(posedge clk_i);
@@ -76,22 +89,22 @@ module mtc_cover
 
   // Metadata answers
   c_meta_hit: cover property (@(posedge clk_i)
-    host_meta_rsp.valid && host_meta_rsp.status == MetaStatOk);
+    live && host_meta_rsp.valid && host_meta_rsp.status == MetaStatOk);
   c_meta_job: cover property (@(posedge clk_i)
-    host_meta_rsp.valid && host_meta_rsp.status == MetaStatJob);
+    live && host_meta_rsp.valid && host_meta_rsp.status == MetaStatJob);
   c_meta_failed: cover property (@(posedge clk_i)
-    host_meta_rsp.valid && host_meta_rsp.status == MetaStatFailed);
+    live && host_meta_rsp.valid && host_meta_rsp.status == MetaStatFailed);
   c_meta_aborted: cover property (@(posedge clk_i)
-    mig_meta_rsp.valid && mig_meta_rsp.status == MetaStatAborted);
+    live && mig_meta_rsp.valid && mig_meta_rsp.status == MetaStatAborted);
   c_meta_writeback: cover property (@(posedge clk_i)
-    near_src_req[NearSrcMeta].aw_valid && near_src_rsp[NearSrcMeta].aw_ready);
+    live && near_src_req[NearSrcMeta].aw_valid && near_src_rsp[NearSrcMeta].aw_ready);
 
   // Retry reasons, from the host or the migration engine
   logic          host_retry;
   logic          mig_retry;
 
-  assign host_retry = host_meta_rsp.valid && host_meta_rsp.status == MetaStatRetry;
-  assign mig_retry  = mig_meta_rsp.valid && mig_meta_rsp.status == MetaStatRetry;
+  assign host_retry = live && host_meta_rsp.valid && host_meta_rsp.status == MetaStatRetry;
+  assign mig_retry  = live && mig_meta_rsp.valid && mig_meta_rsp.status == MetaStatRetry;
 
   covergroup cg_retry @(posedge clk_i);
     cp_host: coverpoint host_meta_rsp.reason iff (host_retry) {
@@ -112,12 +125,12 @@ module mtc_cover
   cg_retry retry_cov = new();
 
   // Wake-ups
-  c_wake_fill: cover property (@(posedge clk_i) meta_wake.fill_valid);
-  c_wake_fill_job: cover property (@(posedge clk_i) meta_wake.fill_job_valid);
-  c_wake_mshr: cover property (@(posedge clk_i) meta_wake.mshr_free);
-  c_wake_set: cover property (@(posedge clk_i) meta_wake.set_valid);
-  c_wake_unlock: cover property (@(posedge clk_i) meta_wake.unlock_valid);
-  c_wake_frame: cover property (@(posedge clk_i) meta_wake.frame_free);
+  c_wake_fill: cover property (@(posedge clk_i) live && meta_wake.fill_valid);
+  c_wake_fill_job: cover property (@(posedge clk_i) live && meta_wake.fill_job_valid);
+  c_wake_mshr: cover property (@(posedge clk_i) live && meta_wake.mshr_free);
+  c_wake_set: cover property (@(posedge clk_i) live && meta_wake.set_valid);
+  c_wake_unlock: cover property (@(posedge clk_i) live && meta_wake.unlock_valid);
+  c_wake_frame: cover property (@(posedge clk_i) live && meta_wake.frame_free);
 
   // Error codes, one source a cycle
   logic      err_valid;
@@ -127,7 +140,7 @@ module mtc_cover
     err_valid = 1'b0;
     err_code  = ErrNone;
     for (int source = ErrSources - 1; source >= 0; source--) begin
-      if (err_reports[source].valid) begin
+      if (live && err_reports[source].valid) begin
         err_valid = 1'b1;
         err_code  = err_reports[source].code;
       end
@@ -138,7 +151,7 @@ module mtc_cover
     cp_logged: coverpoint err_code iff (err_valid) {
       bins code[] = {[ErrMetaCorrected : ErrFmtLengthField]};
     }
-    cp_decoded: coverpoint decomp_done.code iff (decomp_done.valid) {
+    cp_decoded: coverpoint decomp_done.code iff (live && decomp_done.valid) {
       bins clean = {ErrNone};
       bins code[] = {[ErrCrc : ErrFarSlverr], ErrFmtLengthField};
     }
@@ -148,9 +161,9 @@ module mtc_cover
 
   // Far tier errors
   c_far_slverr_last: cover property (@(posedge clk_i)
-    far_rvalid_i && far_rready_o && far_rlast_i && far_rresp_i == RespSlverr);
+    live && far_rvalid_i && far_rready_o && far_rlast_i && far_rresp_i == RespSlverr);
   c_far_slverr_mid: cover property (@(posedge clk_i)
-    far_rvalid_i && far_rready_o && !far_rlast_i && far_rresp_i == RespSlverr);
+    live && far_rvalid_i && far_rready_o && !far_rlast_i && far_rresp_i == RespSlverr);
 
   // Far reads of four jobs in flight, and beats out of issue order
   logic [FarIds-1:0] far_busy_q;
@@ -175,20 +188,20 @@ module mtc_cover
     for (int unsigned id = 0; id < FarIds; id++) far_busy_count += int'(far_busy_q[id]);
   end
 
-  c_far_four_ids: cover property (@(posedge clk_i) far_busy_count >= Jobs);
+  c_far_four_ids: cover property (@(posedge clk_i) live && far_busy_count >= Jobs);
   c_far_reordered: cover property (@(posedge clk_i)
-    far_rvalid_i && far_busy_count >= 2 && far_rid_i == far_last_issued_q);
-  c_jobs_full: cover property (@(posedge clk_i) rst_n && job_slot_free == '0);
+    live && far_rvalid_i && far_busy_count >= 2 && far_rid_i == far_last_issued_q);
+  c_jobs_full: cover property (@(posedge clk_i) live && job_slot_free == '0);
 
   // Migration outcomes
-  c_promotion: cover property (@(posedge clk_i) mig_events.promotion);
-  c_demotion: cover property (@(posedge clk_i) mig_events.demotion);
-  c_zero_page: cover property (@(posedge clk_i) mig_events.zero_page);
-  c_incompressible: cover property (@(posedge clk_i) mig_events.incompressible);
-  c_aborted: cover property (@(posedge clk_i) mig_events.aborted);
-  c_empty_ring: cover property (@(posedge clk_i) mig_events.empty_ring);
-  c_serve: cover property (@(posedge clk_i) mig_events.serve);
-  c_preempt: cover property (@(posedge clk_i) mig_events.preempt);
+  c_promotion: cover property (@(posedge clk_i) live && mig_events.promotion);
+  c_demotion: cover property (@(posedge clk_i) live && mig_events.demotion);
+  c_zero_page: cover property (@(posedge clk_i) live && mig_events.zero_page);
+  c_incompressible: cover property (@(posedge clk_i) live && mig_events.incompressible);
+  c_aborted: cover property (@(posedge clk_i) live && mig_events.aborted);
+  c_empty_ring: cover property (@(posedge clk_i) live && mig_events.empty_ring);
+  c_serve: cover property (@(posedge clk_i) live && mig_events.serve);
+  c_preempt: cover property (@(posedge clk_i) live && mig_events.preempt);
 
   // Reset in mid-traffic, and an access in the first cycle after reset
   logic [7:0] reads_open_q;
@@ -203,9 +216,9 @@ module mtc_cover
     in_reset_q <= !rst_n;
   end
 
-  c_reset_mid_traffic: cover property (@(posedge clk_i) !rst_ni && reads_open_q != '0);
-  c_read_after_reset: cover property (@(posedge clk_i) in_reset_q && rst_n && ar_fire);
-  c_write_after_reset: cover property (@(posedge clk_i) in_reset_q && rst_n && aw_fire);
+  c_reset_mid_traffic: cover property (@(posedge clk_i) armed_q && !rst_ni && reads_open_q != '0);
+  c_read_after_reset: cover property (@(posedge clk_i) armed_q && in_reset_q && rst_n && ar_fire);
+  c_write_after_reset: cover property (@(posedge clk_i) armed_q && in_reset_q && rst_n && aw_fire);
 endmodule
 
 bind mtc_top mtc_cover u_cover (.*);
