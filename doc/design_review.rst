@@ -308,8 +308,9 @@ reserved, which ``top_bw_cut_under_jobs`` checks.
    * - R4-1
      - Two reads (lines 60 to 63) of two FAR pages are accepted in the same
        cycle, with 60 cycles of near and far latency and ``JOB_TIMEOUT``
-       between 100 and 330. The second job holds its stream buffer and waits
-       for the decoder while the first decodes, and its watchdog fires. Both
+       between 100 and 330. The second stream arrives while the first is
+       decoded, so its start waits for the decoder, and its watchdog fires
+       there. Both
        jobs log ``JOB_TIMEOUT``. The first read returns four poisoned beats,
        but the second read never gets a beat, so the host port holds it for
        good. With ``JOB_TIMEOUT`` from 345 up both reads end.
