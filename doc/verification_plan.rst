@@ -96,8 +96,10 @@ The cover points seen at the top level are written as covergroups and cover
 properties in ``dv/cover/mtc_cover.sv``, which is bound into ``mtc_top`` in
 the top-level bench. They watch the host ports, the far port and the signals
 between the units (metadata answers and wake-ups, error reports, decoder
-results and migration events). ``make coverage`` reads their counts from the
-merged coverage data and lists every bin that no test hit.
+results and migration events). Nothing is counted before the first reset has
+been released, because until then the block's flops hold random values.
+``make coverage`` reads their counts from the merged coverage data and lists
+every bin that no test hit.
 
 .. list-table::
    :header-rows: 1
