@@ -50,10 +50,12 @@ Missed targets
        one page (``top_serve_same_page``). The metadata unit bench accepts
        only Ok, Job or Retry for a lookup and Ok or Failed for a sweep lock,
        so both bins may be unreachable by design. The bins count in order of
-       the values they list. ``cp_decoded`` bin 8 (``ErrFarSlverr``) counts
-       one hit in each of these tests, although none injects a far error,
-       so the decoder's done output appears to be sampled valid once per run
-       outside a decode.
+       the values they list. The cover points now count only once the first
+       reset has been released. Before that, ``cp_decoded`` bin 8
+       (``ErrFarSlverr``) and ``c_reset_mid_traffic`` were each counted once
+       in every run from the random start state, also in ``top_near_smoke``,
+       so the figure of 126 bins may change when ``make coverage`` is run
+       again.
 
 Failing tests
 -------------
