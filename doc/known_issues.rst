@@ -45,7 +45,8 @@ Missed targets
        must raise it. A host lookup answered as failed (``c_meta_failed``)
        and a migration request told to retry on a lock
        (``cg_retry.cp_migrate.locked``) were not reached by lookups that
-       meet ``QUARANTINE`` commands and uncorrectable fills, sweep locks that
+       meet ``QUARANTINE`` commands and uncorrectable fills
+       (``top_lookup_meets_command``), sweep locks that
        meet demand reads (``top_sweep_lock_meets_demand``) or serve jobs of
        one page (``top_serve_same_page``). The metadata unit bench accepts
        only Ok, Job or Retry for a lookup and Ok or Failed for a sweep lock,
