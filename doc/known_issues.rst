@@ -20,19 +20,35 @@ Missed targets
        most 599 cycles (``make test``, ``top_perf_far_latency``). No target
        is set for it.
    * - Cover points
-     - ``make coverage`` reaches 98.6% of the RTL's lines and 98.2% of its
+     - ``make coverage`` reached 98.6% of the RTL's lines and 98.2% of its
        branches over the whole test list, above the 90% target, with no
-       exclusion. Of the 134 cover bins of ``dv/cover/mtc_cover.sv``, 126
-       are hit. Not hit at the top level: a write with AWLEN 255
-       (``c_awlen_255``), the decoder ending on ``ErrFmtShort`` or
-       ``ErrFmtLengthField`` (``cg_errors.cp_decoded`` bins 7 and 9) and the
-       same two codes in the log (``cp_logged`` bins 12 and 22), a host
-       lookup answered as failed (``c_meta_failed``), a migration request
-       told to retry on a lock (``cg_retry.cp_migrate.locked``) and the
-       empty-ring event (``c_empty_ring``). Only ``top_empty_ring_storm``
-       raises that event, and it failed in that run, so it wrote no coverage
-       data. The test passes now, but ``make coverage`` has not been run
-       again. The bins count in order of the values they list.
+       exclusion, and 126 of the 134 cover bins of ``dv/cover/mtc_cover.sv``.
+       Four of the eight bins it missed are now hit by passing tests:
+       ``c_awlen_255`` (``top_awlen_255``), ``ErrFmtShort`` in
+       ``cg_errors.cp_decoded`` and ``cp_logged`` (``top_fmt_short_length``)
+       and ``c_empty_ring`` (``top_empty_ring_single``). We checked this with
+       the top bench built with Verilator's ``--coverage-user`` and the new
+       tests alone. ``make coverage`` has not been run again. Four bins
+       stay unhit. ``ErrFmtLengthField`` (``cp_decoded`` bin 9,
+       ``cp_logged`` bin 22) is never raised. Literal and match length
+       fields of 17 to 3,500 extension bytes, ending inside the stream or
+       running to its stored length, end on ``ErrFmtLiteralOver`` or
+       ``ErrFmtMatchOver``, and the specification does not say which stream
+       must raise it. A host lookup answered as failed (``c_meta_failed``)
+       and a migration request told to retry on a lock
+       (``cg_retry.cp_migrate.locked``) were not reached by lookups that
+       meet ``QUARANTINE`` commands and uncorrectable fills
+       (``top_lookup_meets_command``), sweep locks that
+       meet demand reads (``top_sweep_lock_meets_demand``) or serve jobs of
+       one page (``top_serve_same_page``). The metadata unit bench accepts
+       only Ok, Job or Retry for a lookup and Ok or Failed for a sweep lock,
+       so both bins may be unreachable by design. The bins count in order of
+       the values they list. The cover points now count only once the first
+       reset has been released. Before that, ``cp_decoded`` bin 8
+       (``ErrFarSlverr``) and ``c_reset_mid_traffic`` were each counted once
+       in every run from the random start state, also in ``top_near_smoke``,
+       so the figure of 126 bins may change when ``make coverage`` is run
+       again.
 
 Failing tests
 -------------
@@ -43,6 +59,23 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``top_withdraw_watchdog``
+     - Two demand reads of FAR pages start together, and the second job's
+       watchdog fires while its start waits for the decoder. The job is
+       withdrawn and logs ``JOB_TIMEOUT``, but its read never gets a beat and
+       the host watchdog of the testbench fires (``JOB_TIMEOUT`` 100 to 330,
+       design review row R4-1).
+   * - ``top_timeout_mid_decode``
+     - A demand job that times out in the middle of its decode retires its
+       frame (``ErrRetired``), although every write to the frame answers
+       OKAY, so ``FREE_FRAMES`` drops by one per timeout (design review row
+       R4-2).
+   * - ``top_timeout_write_far``, ``top_withdraw_watchdog_writes``
+     - A host write to a FAR page whose promotion passes ``JOB_TIMEOUT`` is
+       not answered. The page stays FAR, the write looks it up again and
+       starts a new promotion, which times out the same way (25 timeouts in
+       6,900 cycles at ``JOB_TIMEOUT`` 300 with 800 cycles of far latency,
+       design review row R4-9).
    * - ``comp_synthetic_rate``
      - Literals are packed only once the match that ends their run has been
        found, at 16 bytes a cycle, so a long literal run that ends late in
@@ -267,14 +300,11 @@ Open weaknesses
        run by hand on its netlist found -1,286 ps register to register.
        Placement has not been run.
    * - Review of the latest changes
-     - The metadata flags in register files (with their stage 0 bypass, the
-       per-word clear and the scan copy), the metadata timing changes, the
-       decoder start withdraw on preemption, the cap's reservation at the
-       sweep with frame writes in the near-port round robin, the decoder
-       planner with four sequences a beat (design review row R3-7), the
-       second demotion on the compressor and the sweep's dry page table came after
-       the last independent review and have not been reviewed in the same
-       way.
+     - The metadata flags in register files with their stage 0 bypass, the
+       decoder start withdraw and the cap's reservation at the sweep were
+       reviewed (design review rows R4-1 to R4-9). The per-word clear and the
+       scan copy of the metadata flags and the metadata timing changes came
+       after that review and have not been reviewed in the same way.
    * - Allocator proof
      - No proof covers the rule that a slot is handed out at most once
        between frees. The rule rests on the allocation bitmap in the near
