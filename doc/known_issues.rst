@@ -152,14 +152,6 @@ Open weaknesses
        1.5 ns on the loop from the page buffer read data through the compare
        and the chain pick to the next read address. These figures are
        pessimistic, but that loop is the path to check first.
-   * - Frame ownership check
-     - The migration engine's ``FrameHeldOnce`` check counts the frame that a
-       demotion reads from its NEAR entry, which comes from the table. Two
-       NEAR entries that name one frame would fire it while two demotions of
-       them run, although the allocator is meant to log the second free of
-       the frame as ``ALLOC_DOUBLE_FREE``. It should be restated like
-       ``SlotHeldOnce``, which covers only slots the allocator handed out. No
-       test damages NEAR entries this way.
    * - Shared far slot handed out again
      - When two FAR entries name one slot and a demotion is given the slot
        between the two promotions' frees, the second free passes the

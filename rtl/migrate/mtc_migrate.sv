@@ -598,7 +598,6 @@ module mtc_migrate
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  logic [Jobs-1:0] holds_frame;
   logic [Jobs-1:0] unlocking_q;
 
   // A job holds nothing once its unlock is sent, because the sweep may lock
@@ -614,49 +613,62 @@ module mtc_migrate
     end
   end
 
-  always_comb begin
-    for (int j = 0; j < Jobs; j++) begin
-      holds_frame[j] = !unlocking_q[j] && (ctl[j].frame_valid
-                                           || (ctl[j].active && ctl[j].kind == JobDemote));
-    end
-  end
-
-  // Slot ownership. Only slots the allocator has handed out are checked. A
-  // promotion's old slot comes from the table, and a damaged table can name
-  // one slot in two FAR entries or name a free slot, which the allocator
-  // then reports as a double free. The same free can hand a held slot out
-  // again, so a job stops counting as the holder once a free of its slot
-  // has reached the allocator. The allocator answers two cycles after it
-  // takes the slot from its prefetch, so a free in those cycles counts too.
+  // Frame and slot ownership. Only frames and slots the allocator has handed
+  // out are checked. A demotion's frame and a promotion's old slot come from
+  // the table, and a damaged table can name one frame in two NEAR entries,
+  // one slot in two FAR entries or a free one, which the allocator then
+  // reports as a double free. The same free can hand a held frame or slot
+  // out again, so a job stops counting as the holder once a free of its
+  // frame or slot has reached the allocator. The allocator answers two
+  // cycles after it takes the entry from its prefetch, so a free in those
+  // cycles counts too.
   localparam int unsigned FreeHistory = 2;
 
+  logic                                frame_free_fire;
   logic                                slot_free_fire;
+  logic [       Jobs-1:0]              frame_freed_q;
   logic [       Jobs-1:0]              slot_freed_q;
+  logic [       Jobs-1:0]              holds_frame;
   logic [       Jobs-1:0]              holds_slot;
 
+  logic [FreeHistory-1:0]              frame_seen_q;
   logic [FreeHistory-1:0]              free_seen_q;
   logic [FreeHistory-1:0][SectorW-1:0] free_sector_q;
+  logic                                answer_frame_freed;
   logic                                answer_freed;
 
+  assign frame_free_fire = alloc_free_o.valid && alloc_free_ready_i
+                        && (alloc_free_o.size_class == '0);
   assign slot_free_fire = alloc_free_o.valid && alloc_free_ready_i
                        && (alloc_free_o.size_class != '0);
 
   always_comb begin
-    answer_freed = slot_free_fire && (alloc_free_o.location == alloc_rsp_i.sector);
+    answer_frame_freed = frame_free_fire && (alloc_free_o.location == alloc_rsp_i.sector);
+    answer_freed       = slot_free_fire && (alloc_free_o.location == alloc_rsp_i.sector);
     for (int k = 0; k < FreeHistory; k++) begin
+      if (frame_seen_q[k] && free_sector_q[k] == alloc_rsp_i.sector) answer_frame_freed = 1'b1;
       if (free_seen_q[k] && free_sector_q[k] == alloc_rsp_i.sector) answer_freed = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      frame_seen_q  <= '0;
       free_seen_q   <= '0;
       free_sector_q <= '0;
+      frame_freed_q <= '0;
       slot_freed_q  <= '0;
     end else begin
+      frame_seen_q  <= {frame_seen_q[FreeHistory-2:0], frame_free_fire};
       free_seen_q   <= {free_seen_q[FreeHistory-2:0], slot_free_fire};
       free_sector_q <= {free_sector_q[FreeHistory-2:0], alloc_free_o.location};
       for (int j = 0; j < Jobs; j++) begin
+        if (job_alloc_rsp[j].valid && alloc_rsp_i.size_class == '0) begin
+          frame_freed_q[j] <= answer_frame_freed;
+        end else if (frame_free_fire && ctl[j].frame_valid
+                     && alloc_free_o.location == SectorW'(ctl[j].frame)) begin
+          frame_freed_q[j] <= 1'b1;
+        end
         if (job_alloc_rsp[j].valid && alloc_rsp_i.size_class != '0) begin
           slot_freed_q[j] <= answer_freed;
         end else if (slot_free_fire && ctl[j].slot_valid
@@ -668,7 +680,10 @@ module mtc_migrate
   end
 
   always_comb begin
-    for (int j = 0; j < Jobs; j++) holds_slot[j] = ctl[j].slot_valid && !slot_freed_q[j];
+    for (int j = 0; j < Jobs; j++) begin
+      holds_frame[j] = !unlocking_q[j] && ctl[j].frame_valid && !frame_freed_q[j];
+      holds_slot[j]  = ctl[j].slot_valid && !slot_freed_q[j];
+    end
   end
 
   logic frame_shared;
