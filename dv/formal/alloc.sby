@@ -1,0 +1,32 @@
+[tasks]
+layout
+divide
+book
+prove
+
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+layout: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_LAYOUT -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
+divide: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_DIVIDE -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
+book: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_BOOK -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
+prove: read_slang -D SYNTHESIS -D FORMAL -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
+prep -top fv_alloc
+
+[files]
+../../rtl/pkg/mtc_pkg.sv
+../../rtl/common/mtc_fifo.sv
+../../rtl/alloc/mtc_alloc_layout.sv
+../../rtl/alloc/mtc_alloc_divide.sv
+../../rtl/alloc/mtc_alloc_refill.sv
+../../rtl/alloc/mtc_alloc_bitmap.sv
+../../rtl/alloc/mtc_alloc_port.sv
+../../rtl/alloc/mtc_alloc_errors.sv
+../../rtl/alloc/mtc_alloc.sv
+common/mtc_assert.svh ../../rtl/common/mtc_assert.svh
+fv_alloc.sv
