@@ -1,28 +1,39 @@
 // Formal harness of the allocator with one watched slot
 
-// The helper invariants come in three groups, each proved on its own with
-// only the layout group assumed. The slot rule is then proved with all three
-// assumed. This keeps every solver query small, and no proof leans on a
-// group that leans on it.
+// The helper invariants come in four groups, each proved on its own with
+// only the groups before it assumed (layout, then divider and operations,
+// then prefetch). The slot rule is then proved with all four assumed. This
+// keeps every solver query small, and no proof leans on a group that leans
+// on it.
 `ifdef FV_ALLOC_LAYOUT
 `define FV_ALLOC_GROUP
 `define FV_LAYOUT assert
 `define FV_DIVIDE if (1'b0) assume
-`define FV_BOOK if (1'b0) assume
+`define FV_OPS if (1'b0) assume
+`define FV_PREFETCH if (1'b0) assume
 `elsif FV_ALLOC_DIVIDE
 `define FV_ALLOC_GROUP
 `define FV_LAYOUT assume
 `define FV_DIVIDE assert
-`define FV_BOOK if (1'b0) assume
-`elsif FV_ALLOC_BOOK
+`define FV_OPS if (1'b0) assume
+`define FV_PREFETCH if (1'b0) assume
+`elsif FV_ALLOC_OPS
 `define FV_ALLOC_GROUP
 `define FV_LAYOUT assume
 `define FV_DIVIDE if (1'b0) assume
-`define FV_BOOK assert
+`define FV_OPS assert
+`define FV_PREFETCH if (1'b0) assume
+`elsif FV_ALLOC_PREFETCH
+`define FV_ALLOC_GROUP
+`define FV_LAYOUT assume
+`define FV_DIVIDE if (1'b0) assume
+`define FV_OPS assume
+`define FV_PREFETCH assert
 `else
 `define FV_LAYOUT assume
 `define FV_DIVIDE assume
-`define FV_BOOK assume
+`define FV_OPS assume
+`define FV_PREFETCH assume
 `endif
 
 module fv_alloc
@@ -358,17 +369,17 @@ module fv_alloc
   always_comb begin
     if (rst_ni) begin
       for (int size_class = 0; size_class < NumClasses; size_class++) begin
-        `FV_BOOK (u_alloc.prefetch_count_q[size_class] <= 6'(PrefetchDepth));
-        `FV_BOOK (u_alloc.prefetch_write_q[size_class]
+        `FV_PREFETCH (u_alloc.prefetch_count_q[size_class] <= 6'(PrefetchDepth));
+        `FV_PREFETCH (u_alloc.prefetch_write_q[size_class]
                 == u_alloc.prefetch_read_q[size_class] + 5'(u_alloc.prefetch_count_q[size_class]));
-        `FV_BOOK (u_alloc.stock_q[size_class] == (u_alloc.prefetch_count_q[size_class] != '0));
+        `FV_PREFETCH (u_alloc.stock_q[size_class] == (u_alloc.prefetch_count_q[size_class] != '0));
         if (ClassW'(size_class) != watch_class) begin
-          `FV_BOOK (u_alloc.prefetch_count_q[size_class] == '0);
+          `FV_PREFETCH (u_alloc.prefetch_count_q[size_class] == '0);
         end
         for (int entry = 0; entry < PrefetchDepth; entry++) begin
           logic [4:0] distance;
           distance = 5'(entry) - u_alloc.prefetch_read_q[size_class];
-          `FV_BOOK (u_alloc.prefetch_valid_q[size_class][entry]
+          `FV_PREFETCH (u_alloc.prefetch_valid_q[size_class][entry]
                   == (6'(distance) < u_alloc.prefetch_count_q[size_class]));
         end
       end
@@ -402,31 +413,32 @@ module fv_alloc
 
   always_comb begin
     if (rst_ni) begin
-      `FV_BOOK (u_alloc.u_bitmap.count_q <= 3'(Ops));
-      `FV_BOOK (u_alloc.u_bitmap.waiting_q <= u_alloc.u_bitmap.count_q);
-      `FV_BOOK (u_alloc.u_bitmap.tail_q == u_alloc.u_bitmap.head_q + 2'(u_alloc.u_bitmap.count_q));
-      `FV_BOOK (u_alloc.u_bitmap.answer_q == u_alloc.u_bitmap.head_q + 2'(answered_count));
+      `FV_OPS (u_alloc.u_bitmap.count_q <= 3'(Ops));
+      `FV_OPS (u_alloc.u_bitmap.waiting_q <= u_alloc.u_bitmap.count_q);
+      `FV_OPS (u_alloc.u_bitmap.tail_q == u_alloc.u_bitmap.head_q + 2'(u_alloc.u_bitmap.count_q));
+      `FV_OPS (u_alloc.u_bitmap.answer_q == u_alloc.u_bitmap.head_q + 2'(answered_count));
       for (int op = 0; op < Ops; op++) begin
-        `FV_BOOK (op_state[op] <= StDone);
-        `FV_BOOK (op_held[op] == (op_state[op] != StFree));
+        `FV_OPS (op_state[op] <= StDone);
+        `FV_OPS (op_held[op] == (op_state[op] != StFree));
         if (op_held[op]) begin
-          `FV_BOOK (u_alloc.u_bitmap.answered_q[op] == op_answered[op]);
-          if (op_answered[op]) `FV_BOOK (op_state[op] inside {StNeedWrite, StWriting, StDone});
+          `FV_OPS (u_alloc.u_bitmap.answered_q[op] == op_answered[op]);
+          if (op_answered[op]) `FV_OPS (op_state[op] inside {StNeedWrite, StWriting, StDone});
         end
         if (op_state[op] != StFree && u_alloc.u_bitmap.error_q[op] == ErrNone) begin
-          `FV_BOOK (u_alloc.u_bitmap.class_q[op] == watch_class_i);
+          `FV_PREFETCH (u_alloc.u_bitmap.class_q[op] == watch_class_i);
         end
         if (op_active[op]) begin
-          `FV_BOOK (u_alloc.u_bitmap.error_q[op] == ErrNone);
-          `FV_BOOK (u_alloc.u_bitmap.line_q[op]
-                  == bitmap_line + LineAddrW'(u_alloc.u_bitmap.index_q[op][SectorW-1:9]));
+          `FV_OPS (u_alloc.u_bitmap.error_q[op] == ErrNone);
+          `FV_OPS (u_alloc.u_bitmap.line_q[op]
+                  == cfg_bitmap_line[u_alloc.u_bitmap.class_q[op]]
+                     + LineAddrW'(u_alloc.u_bitmap.index_q[op][SectorW-1:9]));
         end
         if (op_state[op] != StFree && u_alloc.u_bitmap.keep_q[op]) begin
-          `FV_BOOK (!u_alloc.u_bitmap.alloc_q[op] && !u_alloc.u_bitmap.drain_q[op]);
-          `FV_BOOK (!(op_state[op] inside {StNeedWrite, StWriting}));
+          `FV_OPS (!u_alloc.u_bitmap.alloc_q[op] && !u_alloc.u_bitmap.drain_q[op]);
+          `FV_OPS (!(op_state[op] inside {StNeedWrite, StWriting}));
         end
         if (op_state[op] != StFree && u_alloc.u_bitmap.alloc_q[op]) begin
-          `FV_BOOK (!u_alloc.u_bitmap.drain_q[op]);
+          `FV_OPS (!u_alloc.u_bitmap.drain_q[op]);
         end
         // Same-line order: a younger operation touches the line only once
         // every older one on it is done
@@ -434,7 +446,7 @@ module fv_alloc
           if (other != op && op_held[other] && op_age[other] < op_age[op]
               && u_alloc.u_bitmap.line_q[other] == u_alloc.u_bitmap.line_q[op]
               && op_state[op] inside {StReading, StNeedWrite, StWriting}) begin
-            `FV_BOOK (op_state[other] == StDone);
+            `FV_OPS (op_state[other] == StDone);
           end
         end
       end
@@ -457,33 +469,33 @@ module fv_alloc
 
   always_comb begin
     if (rst_ni) begin
-      `FV_BOOK (u_alloc.u_port.u_w.count_q == 3'(u_alloc.u_port.aw_valid_q));
-      `FV_BOOK (u_alloc.u_port.u_w.write_ptr_q
+      `FV_OPS (u_alloc.u_port.u_w.count_q == 3'(u_alloc.u_port.aw_valid_q));
+      `FV_OPS (u_alloc.u_port.u_w.write_ptr_q
               == u_alloc.u_port.u_w.read_ptr_q + 2'(u_alloc.u_port.aw_valid_q));
       if (u_alloc.u_port.ar_valid_q) begin
-        `FV_BOOK (ar_bitmap || u_alloc.u_port.ar_q.id[NearTagW-1:0] inside {TagRefill, TagSave});
+        `FV_OPS (ar_bitmap || u_alloc.u_port.ar_q.id[NearTagW-1:0] inside {TagRefill, TagSave});
       end
       if (u_alloc.u_port.aw_valid_q) begin
-        `FV_BOOK (aw_bitmap || u_alloc.u_port.aw_q.id[NearTagW-1:0] inside {TagRing, TagSave});
-        `FV_BOOK ((w_head[39:38] == 2'd0) == aw_bitmap);
+        `FV_OPS (aw_bitmap || u_alloc.u_port.aw_q.id[NearTagW-1:0] inside {TagRing, TagSave});
+        `FV_OPS ((w_head[39:38] == 2'd0) == aw_bitmap);
       end
       if (ar_bitmap) begin
-        `FV_BOOK (near_req.ar.addr[NearAddrW-1:6] == u_alloc.u_bitmap.line_q[ar_op]);
-        `FV_BOOK (!bitmap_read_q[ar_op]);
+        `FV_OPS (near_req.ar.addr[NearAddrW-1:6] == u_alloc.u_bitmap.line_q[ar_op]);
+        `FV_OPS (!bitmap_read_q[ar_op]);
       end
       if (aw_bitmap) begin
-        `FV_BOOK (aw_line == u_alloc.u_bitmap.line_q[aw_op]);
-        `FV_BOOK (!bitmap_write_q[aw_op]);
-        `FV_BOOK (w_head[13:6] == u_alloc.u_bitmap.byte_q[aw_op]);
-        `FV_BOOK (w_head[5:0] == u_alloc.u_bitmap.index_q[aw_op][8:3]);
+        `FV_OPS (aw_line == u_alloc.u_bitmap.line_q[aw_op]);
+        `FV_OPS (!bitmap_write_q[aw_op]);
+        `FV_OPS (w_head[13:6] == u_alloc.u_bitmap.byte_q[aw_op]);
+        `FV_OPS (w_head[5:0] == u_alloc.u_bitmap.index_q[aw_op][8:3]);
       end
       for (int op = 0; op < Ops; op++) begin
-        `FV_BOOK ((op_state[op] == StReading)
+        `FV_OPS ((op_state[op] == StReading)
                 == (bitmap_read_q[op] || (ar_bitmap && ar_op == 2'(op))));
-        `FV_BOOK ((op_state[op] == StWriting)
+        `FV_OPS ((op_state[op] == StWriting)
                 == (bitmap_write_q[op] || (aw_bitmap && aw_op == 2'(op))));
         if (bitmap_read_q[op]) begin
-          `FV_BOOK (watched_read_q[op] == (u_alloc.u_bitmap.line_q[op] == watch_line));
+          `FV_OPS (watched_read_q[op] == (u_alloc.u_bitmap.line_q[op] == watch_line));
         end
       end
     end
@@ -648,19 +660,19 @@ module fv_alloc
   always_comb begin
     if (rst_ni) begin
       for (int size_class = 0; size_class < NumClasses; size_class++) begin
-        `FV_BOOK (4'(u_alloc.refill_inbound_q[size_class]) == refill_ops[size_class]);
-        `FV_BOOK (4'(u_alloc.free_inbound_q[size_class]) == keep_ops[size_class]);
-        `FV_BOOK (u_alloc.prefetch_level[size_class] <= 7'(PrefetchDepth));
+        `FV_PREFETCH (4'(u_alloc.refill_inbound_q[size_class]) == refill_ops[size_class]);
+        `FV_PREFETCH (4'(u_alloc.free_inbound_q[size_class]) == keep_ops[size_class]);
+        `FV_PREFETCH (u_alloc.prefetch_level[size_class] <= 7'(PrefetchDepth));
       end
       if (u_alloc.u_refill.state_q == 3'd1) begin
-        `FV_BOOK (u_alloc.prefetch_level[u_alloc.u_refill.class_q] - 7'(u_alloc.u_refill.size)
+        `FV_PREFETCH (u_alloc.prefetch_level[u_alloc.u_refill.class_q] - 7'(u_alloc.u_refill.size)
                 <= 7'(PrefetchDepth - 16));
       end
-      `FV_BOOK (u_alloc.u_refill.remaining_q <= 5'd16);
-      `FV_BOOK (u_alloc.u_refill.state_q <= 3'd4);
-      if (u_alloc.stage_valid_q) `FV_BOOK (u_alloc.stage_kind_q != 2'd3);
+      `FV_PREFETCH (u_alloc.u_refill.remaining_q <= 5'd16);
+      `FV_PREFETCH (u_alloc.u_refill.state_q <= 3'd4);
+      if (u_alloc.stage_valid_q) `FV_PREFETCH (u_alloc.stage_kind_q != 2'd3);
       if (u_alloc.stage_valid_q && u_alloc.stage_kind_q == KindDrain) begin
-        `FV_BOOK (u_alloc.stage_class_q == watch_class_i);
+        `FV_PREFETCH (u_alloc.stage_class_q == watch_class_i);
       end
     end
   end
