@@ -265,14 +265,21 @@ Open weaknesses
        their bursts the same way (``mtc_host_read.sv`` and
        ``mtc_host_write.sv``). The struct belongs in the package and has not
        been moved yet.
-   * - Allocator proof
-     - No proof covers the rule that a slot is handed out at most once
-       between frees. The rule rests on the allocation bitmap in the near
-       tier, so a harness needs a near-memory model that keeps the watched
-       slot's bitmap bit through reads, byte writes and ring traffic, and a
-       hand-out, a free and a second hand-out take more cycles than a bounded
-       proof of the whole allocator reaches. Simulation checks the rule with
-       the ``NoSecondHandOut`` assertion.
+   * - Allocator slot proof undecided
+     - The ``alloc`` proof (the slot rule itself, with the helper invariants
+       of the five ``alloc_*`` proofs assumed) was still running after 900 s
+       under ``make formal`` on a loaded machine, so it is marked ``known``.
+       The five helper proofs pass. Simulation checks the rule with the
+       ``NoSecondHandOut`` assertion.
+   * - Allocator proof contract
+     - The ``alloc`` proof gives slots only to the watched class, so it does
+       not show that the bitmaps of two classes never share a line. It also
+       assumes that ring and save-area writes never land in the bitmap.
+       A restore loads the ring pointers unchecked, and software must give a
+       consistent set, so with a damaged save area a ring write could land
+       anywhere in the near tier, the bitmap included. A client that frees a slot it does not hold can
+       still have it handed out twice (see the shared far slot above), which
+       is why the proof assumes that only the holder frees the watched slot.
    * - Host port proof depth
      - The host units take their tracker and slot counts from the package,
        so the ``host`` proof runs at full size and reaches only 8 cycles

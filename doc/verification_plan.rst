@@ -294,6 +294,14 @@ A failed, undecided or timed-out proof fails the target, except one marked
      - full size, two IDs, two pages of two lines, bursts of one or two lines
      - smtbmc bitwuzla
      - 8 cycles
+   * - ``alloc``
+     - a slot is handed out at most once until its holder frees it, whatever
+       the ring entries, the restored pointers and the start contents of the
+       bitmap
+     - full size, one watched slot, only its class given slots
+     - smtbmc bitwuzla, k-induction over 1 step, with the helper invariants
+       of the five ``alloc_*`` proofs below assumed
+     - unbounded
 
 The concurrent assertions that carry the same properties in simulation:
 
@@ -325,6 +333,10 @@ The concurrent assertions that carry the same properties in simulation:
      - ``mtc_host``
      - ``BurstNotSplit``, ``ReadIdOrder``, ``WriteIdOrder`` (every
        transaction), ``ReadWaitsForOlderWrite`` (one watched write and read)
+   * - ``alloc``
+     - ``mtc_alloc``
+     - ``NoSecondHandOut`` (the last slot handed out of each class, until its
+       free passes the checks), ``NoSlotTwiceInPrefetch``
 
 In simulation the job bound is checked only through its watchdog, because
 the time a job waits for a shared unit depends on the traffic. The proof
@@ -351,6 +363,39 @@ The assumptions, each a contract of a neighbouring unit:
   metadata unit answers every lookup two cycles after its handshake (with
   any status but a job), and the near memory answers only trackers that wait
   for it. Demand jobs forward no lines.
+* ``alloc``: the configuration is fixed and gives slots only to the watched
+  class. Clients hold a request or a free until it is taken, free the
+  watched slot only while they hold it, and send one save or restore at a
+  time. The near memory takes AW and W together, answers only requests of
+  its own tag, with any response code, and places the rings and the save
+  area outside the bitmap. Read data is free except the watched bit, which
+  every read of its line returns as the last bitmap write of its byte left
+  it.
+
+The allocator proof needs more than the property to be inductive, so its
+harness also states where the watched slot can be. We count its holders:
+the client, an entry of the prefetch, the answer registers, the divider and
+the check stage while a free of it passes, and a bitmap operation that has
+checked the bit and will put the slot back into the prefetch. There is at
+most one holder, and while there is one the bit, as the memory will hold it
+once the write in flight on its byte has landed, is set. The rest are
+bookkeeping invariants that the design keeps anyway. They are proved in five
+separate runs of the same harness, each by k-induction over 1 step with only
+the groups before it assumed, which keeps every solver query small:
+
+* ``alloc_layout``: the layout registers settle to their configured values,
+  and nothing moves before the layout is ready.
+* ``alloc_divide``: every divider stage holds the partial quotient and
+  remainder of its offset.
+* ``alloc_ops``: the bitmap operation buffer (order, answers, states and
+  same-line order) and the near port registers agree with the operations
+  and with the harness memory.
+* ``alloc_prefetch``: the prefetch pointers, valid bits and stock flags
+  agree, only the watched class holds entries, and the prefetch levels count
+  every entry on its way in, so no prefetch overflows.
+* ``alloc_bit``: a bitmap write still in flight on the watched byte carries
+  the watched bit as the memory holds it, unless it is the write of the
+  watched slot itself, which sets or clears the bit.
 
 Each proof was seen to fail on a scratch copy of the RTL with a one-line
 fault, never committed:
@@ -380,6 +425,8 @@ fault, never committed:
      - a read eligible for R without waiting for the older read of its ID, a
        read allocated with no hazard dependencies, a B sent without waiting
        for the older write of its ID (each found within 7 cycles)
+
+The allocator proofs have not yet been run against a faulty copy of the RTL.
 
 Protocol models
 ---------------

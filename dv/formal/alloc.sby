@@ -3,6 +3,7 @@ layout
 divide
 ops
 prefetch
+bit
 prove
 
 [options]
@@ -17,6 +18,7 @@ layout: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_LAYOUT -I common mtc_pkg.s
 divide: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_DIVIDE -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
 ops: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_OPS -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
 prefetch: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_PREFETCH -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
+bit: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_BIT -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
 prove: read_slang -D SYNTHESIS -D FORMAL -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
 prep -top fv_alloc
 

@@ -1,39 +1,51 @@
 // Formal harness of the allocator with one watched slot
 
-// The helper invariants come in four groups, each proved on its own with
+// The helper invariants come in five groups, each proved on its own with
 // only the groups before it assumed (layout, then divider and operations,
-// then prefetch). The slot rule is then proved with all four assumed. This
-// keeps every solver query small, and no proof leans on a group that leans
-// on it.
+// then prefetch, then the watched bit in flight). The slot rule is then
+// proved with all five assumed. This keeps every solver query small, and no
+// proof leans on a group that leans on it.
 `ifdef FV_ALLOC_LAYOUT
 `define FV_ALLOC_GROUP
 `define FV_LAYOUT assert
 `define FV_DIVIDE if (1'b0) assume
 `define FV_OPS if (1'b0) assume
 `define FV_PREFETCH if (1'b0) assume
+`define FV_BIT if (1'b0) assume
 `elsif FV_ALLOC_DIVIDE
 `define FV_ALLOC_GROUP
 `define FV_LAYOUT assume
 `define FV_DIVIDE assert
 `define FV_OPS if (1'b0) assume
 `define FV_PREFETCH if (1'b0) assume
+`define FV_BIT if (1'b0) assume
 `elsif FV_ALLOC_OPS
 `define FV_ALLOC_GROUP
 `define FV_LAYOUT assume
 `define FV_DIVIDE if (1'b0) assume
 `define FV_OPS assert
 `define FV_PREFETCH if (1'b0) assume
+`define FV_BIT if (1'b0) assume
 `elsif FV_ALLOC_PREFETCH
 `define FV_ALLOC_GROUP
 `define FV_LAYOUT assume
 `define FV_DIVIDE if (1'b0) assume
 `define FV_OPS assume
 `define FV_PREFETCH assert
+`define FV_BIT if (1'b0) assume
+`elsif FV_ALLOC_BIT
+`define FV_ALLOC_GROUP
+`define FV_LAYOUT assume
+`define FV_DIVIDE if (1'b0) assume
+`define FV_OPS assume
+`define FV_PREFETCH assume
+`define FV_BIT assert
 `else
 `define FV_LAYOUT assume
 `define FV_DIVIDE assume
 `define FV_OPS assume
 `define FV_PREFETCH assume
+`define FV_BIT assume
 `endif
 
 module fv_alloc
@@ -501,7 +513,6 @@ module fv_alloc
     end
   end
 
-`ifndef FV_ALLOC_GROUP
   // The watched bit as the memory will hold it once the write in flight on
   // its byte has landed. Writes of other slots in the byte carry the bit as
   // they read it.
@@ -529,13 +540,14 @@ module fv_alloc
     if (rst_ni) begin
       for (int op = 0; op < Ops; op++) begin
         if (op_write_due[op]) begin
-          assert (u_alloc.u_bitmap.byte_q[op][watch_slot_i[2:0]]
+          `FV_BIT (u_alloc.u_bitmap.byte_q[op][watch_slot_i[2:0]]
                   == (op_watched[op] ? u_alloc.u_bitmap.alloc_q[op] : watch_bit_q));
         end
       end
     end
   end
 
+`ifndef FV_ALLOC_GROUP
   // Holders of the watched slot: at most one at a time, and the bit is set
   // while there is one
   logic [PrefetchDepth-1:0] own_prefetch;
@@ -544,7 +556,10 @@ module fv_alloc
   logic                     own_stage;
   logic [1:0]               own_intake;
   logic [4:0]               own_divide;
-  logic [5:0]               owners;
+  localparam int unsigned Holders = PrefetchDepth + Ops + 10;
+
+  logic [Holders-1:0]       owners;
+  logic                     shared;
 
   always_comb begin
     for (int entry = 0; entry < PrefetchDepth; entry++) begin
@@ -580,14 +595,21 @@ module fv_alloc
                        && u_alloc.u_divide.class_q[stage] == watch_class_i
                        && u_alloc.u_divide.location_q[stage] == watch_location;
     end
-    owners = 6'($countones(own_prefetch)) + 6'(own_answer) + 6'(handout) + 6'(held_q)
-           + 6'($countones(own_op)) + 6'(own_stage) + 6'($countones(own_intake))
-           + 6'($countones(own_divide));
+    owners = {own_prefetch, own_answer, handout, held_q, own_op, own_stage, own_intake, own_divide};
+
+    // Pairs rather than a count, because a solver takes pairwise exclusions
+    // far more easily than an adder tree
+    shared = 1'b0;
+    for (int first = 0; first < Holders; first++) begin
+      for (int second = first + 1; second < Holders; second++) begin
+        if (owners[first] && owners[second]) shared = 1'b1;
+      end
+    end
   end
 
   always_comb begin
     if (rst_ni) begin
-      assert (owners <= 6'd1);
+      assert (!shared);
       if (owners != '0) assert (future_bit);
     end
   end
