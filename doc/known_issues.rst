@@ -265,12 +265,20 @@ Open weaknesses
        their bursts the same way (``mtc_host_read.sv`` and
        ``mtc_host_write.sv``). The struct belongs in the package and has not
        been moved yet.
-   * - Allocator slot proof undecided
-     - The ``alloc`` proof (the slot rule itself, with the helper invariants
-       of the five ``alloc_*`` proofs assumed) was still running after 900 s
-       under ``make formal`` on a loaded machine, so it is marked ``known``.
-       The five helper proofs pass. Simulation checks the rule with the
-       ``NoSecondHandOut`` assertion.
+   * - Allocator slot proof
+     - The ``alloc`` proof (the slot rule, with the helper invariants of the
+       five ``alloc_*`` proofs assumed) fails its induction step within about
+       a minute, so it is marked ``known``. In the counterexample the design
+       pops the watched slot from entry 31 of its class's prefetch for a
+       request or a drain, while the harness, which reads the same array
+       through a hierarchical reference, sees that entry empty or holding
+       another slot, so it does not count the slot as held there. Reading
+       the entries with constant indices or as a whole class slice gave the
+       same result. The prefetch invariants of ``alloc_prefetch`` read the
+       array the same way, so that proof may not check entry 31 as intended.
+       Until the harness reads the prefetch the way the design does, the rule
+       rests on simulation (``NoSecondHandOut``). The other four helper
+       proofs do not read the prefetch array.
    * - Allocator proof contract
      - The ``alloc`` proof gives slots only to the watched class, so it does
        not show that the bitmaps of two classes never share a line. It also

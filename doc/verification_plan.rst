@@ -301,7 +301,7 @@ A failed, undecided or timed-out proof fails the target, except one marked
      - full size, one watched slot, only its class given slots
      - smtbmc bitwuzla, k-induction over 1 step, with the helper invariants
        of the five ``alloc_*`` proofs below assumed
-     - unbounded
+     - not proved (``known``, the induction step fails)
 
 The concurrent assertions that carry the same properties in simulation:
 
