@@ -285,9 +285,10 @@ Open weaknesses
        assumes that ring and save-area writes never land in the bitmap.
        A restore loads the ring pointers unchecked, and software must give a
        consistent set, so with a damaged save area a ring write could land
-       anywhere in the near tier, the bitmap included. A client that frees a slot it does not hold can
-       still have it handed out twice (see the shared far slot above), which
-       is why the proof assumes that only the holder frees the watched slot.
+       anywhere in the near tier, the bitmap included. A client that frees a
+       slot it does not hold can still have it handed out twice (see the
+       shared far slot above), which is why the proof assumes that only the
+       holder frees the watched slot.
    * - Host port proof depth
      - The host units take their tracker and slot counts from the package,
        so the ``host`` proof runs at full size and reaches only 8 cycles
