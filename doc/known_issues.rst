@@ -274,7 +274,9 @@ Open weaknesses
        through a hierarchical reference, sees that entry empty or holding
        another slot, so it does not count the slot as held there. Reading
        the entries with constant indices or as a whole class slice gave the
-       same result. The prefetch invariants of ``alloc_prefetch`` read the
+       same result, while a check outside the suite that the harness reads
+       the slot at the read pointer as the design does passed. The
+       cause has not been found. The prefetch invariants of ``alloc_prefetch`` read the
        array the same way, so that proof may not check entry 31 as intended.
        Until the harness reads the prefetch the way the design does, the rule
        rests on simulation (``NoSecondHandOut``). The other four helper

@@ -303,6 +303,55 @@ A failed, undecided or timed-out proof fails the target, except one marked
        of the five ``alloc_*`` proofs below assumed
      - not proved (``known``, the induction step fails)
 
+The last ``make formal`` run, on a machine shared with other builds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Proof
+     - Result
+     - Wall time (s)
+   * - ``near_arb``
+     - pass
+     - 33
+   * - ``fifo``
+     - pass
+     - 2
+   * - ``migrate_free``
+     - pass
+     - 79
+   * - ``meta_lock``
+     - pass
+     - 4
+   * - ``migrate_job_bound``
+     - pass
+     - 19
+   * - ``migrate_job_owner``
+     - pass
+     - 424
+   * - ``host``
+     - pass (8 cycles)
+     - 253
+   * - ``alloc_layout``
+     - pass
+     - 72
+   * - ``alloc_divide``
+     - pass
+     - 124
+   * - ``alloc_ops``
+     - pass
+     - 135
+   * - ``alloc_prefetch``
+     - pass
+     - 107
+   * - ``alloc_bit``
+     - pass
+     - 71
+   * - ``alloc``
+     - fails the induction step (``known``)
+     - 51
+
 The concurrent assertions that carry the same properties in simulation:
 
 .. list-table::
