@@ -185,14 +185,6 @@ Open weaknesses
        1.5 ns on the loop from the page buffer read data through the compare
        and the chain pick to the next read address. These figures are
        pessimistic, but that loop is the path to check first.
-   * - Frame ownership check
-     - The migration engine's ``FrameHeldOnce`` check counts the frame that a
-       demotion reads from its NEAR entry, which comes from the table. Two
-       NEAR entries that name one frame would fire it while two demotions of
-       them run, although the allocator is meant to log the second free of
-       the frame as ``ALLOC_DOUBLE_FREE``. It should be restated like
-       ``SlotHeldOnce``, which covers only slots the allocator handed out. No
-       test damages NEAR entries this way.
    * - Shared far slot handed out again
      - When two FAR entries name one slot and a demotion is given the slot
        between the two promotions' frees, the second free passes the
@@ -305,14 +297,32 @@ Open weaknesses
        reviewed (design review rows R4-1 to R4-9). The per-word clear and the
        scan copy of the metadata flags and the metadata timing changes came
        after that review and have not been reviewed in the same way.
-   * - Allocator proof
-     - No proof covers the rule that a slot is handed out at most once
-       between frees. The rule rests on the allocation bitmap in the near
-       tier, so a harness needs a near-memory model that keeps the watched
-       slot's bitmap bit through reads, byte writes and ring traffic, and a
-       hand-out, a free and a second hand-out take more cycles than a bounded
-       proof of the whole allocator reaches. Simulation checks the rule with
-       the ``NoSecondHandOut`` assertion.
+   * - Allocator slot proof
+     - The ``alloc`` proof (the slot rule, with the helper invariants of the
+       five ``alloc_*`` proofs assumed) fails its induction step within about
+       a minute, so it is marked ``known``. In the counterexample the design
+       pops the watched slot from entry 31 of its class's prefetch for a
+       request or a drain, while the harness, which reads the same array
+       through a hierarchical reference, sees that entry empty or holding
+       another slot, so it does not count the slot as held there. Reading
+       the entries with constant indices or as a whole class slice gave the
+       same result, while a check outside the suite that the harness reads
+       the slot at the read pointer as the design does passed. The
+       cause has not been found. The prefetch invariants of ``alloc_prefetch`` read the
+       array the same way, so that proof may not check entry 31 as intended.
+       Until the harness reads the prefetch the way the design does, the rule
+       rests on simulation (``NoSecondHandOut``). The other four helper
+       proofs do not read the prefetch array.
+   * - Allocator proof contract
+     - The ``alloc`` proof gives slots only to the watched class, so it does
+       not show that the bitmaps of two classes never share a line. It also
+       assumes that ring and save-area writes never land in the bitmap.
+       A restore loads the ring pointers unchecked, and software must give a
+       consistent set, so with a damaged save area a ring write could land
+       anywhere in the near tier, the bitmap included. A client that frees a
+       slot it does not hold can still have it handed out twice (see the
+       shared far slot above), which is why the proof assumes that only the
+       holder frees the watched slot.
    * - Host port proof depth
      - The host units take their tracker and slot counts from the package,
        so the ``host`` proof runs at full size and reaches only 8 cycles
