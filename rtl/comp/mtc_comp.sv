@@ -205,6 +205,7 @@ module mtc_comp
       .rst_ni      (rst_ni),
       .start_i     (start),
       .abort_i     (abort),
+      .page_full_i (page_full),
       .slot_write_i(slot_write),
       .slot_word_i (slot_word),
       .slot_i      (slot),

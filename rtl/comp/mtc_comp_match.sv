@@ -13,6 +13,7 @@ module mtc_comp_match
     input logic rst_ni,
     input logic start_i,
     input logic abort_i,
+    input logic page_full_i,
 
     // window slots from the scanner
     input  logic                          slot_write_i,
@@ -82,9 +83,22 @@ module mtc_comp_match
 
   // Rate limit. The schedule follows the scanner's slot writes and keeps counting one
   // word a cycle once the page is written, so the lag also bounds the finder's tail.
-  logic [ ScheduleW-1:0]           schedule_q;
-  logic [ ScheduleW-1:0]           lag;
-  logic                            crowded_q;
+  logic [ScheduleW-1:0] schedule_q;
+  logic [ScheduleW-1:0] lag;
+  logic                 crowded_q;
+
+  // Literal deadline. The literals of a run are packed only once the run is closed, at
+  // sixteen bytes a cycle, so a long run still open late in the page would be packed after
+  // the scan. Once the rest of the page as literals would only just finish by
+  // LastRecordCycle, we send the last record at once and take no more matches. This costs
+  // compression only on pages with a long stretch of incompressible bytes near the end.
+  localparam int unsigned CycleW = 10;
+  localparam int unsigned LastRecordCycle = 536;
+  localparam int unsigned DeadlineW = CycleW + 1;
+
+  logic [    CycleW-1:0]           page_cycle_q;
+  logic [ DeadlineW-1:0]           finish_cycle;
+  logic                            close_run_q;
 
   // Seek on the head word. A miss skips the next word as well when that word has no
   // usable hit, so the seek covers sixteen positions a cycle while keeping the priority
@@ -109,7 +123,7 @@ module mtc_comp_match
   assign head_after_key = slots_q[head_word[SlotW-1:0]].after_key;
   assign next_hit       = slots_q[head_next[SlotW-1:0]].hit;
   assign head_known     = (written_q > head_next) || (written_q == WordCountW'(PageWords));
-  assign page_done      = (cur_q > PosCountW'(LastMatchStart));
+  assign page_done      = (cur_q > PosCountW'(LastMatchStart)) || close_run_q;
 
   always_comb begin
     found      = 1'b0;
@@ -336,6 +350,23 @@ module mtc_comp_match
     end
   end
 
+  assign finish_cycle = DeadlineW'(page_cycle_q) +
+                        DeadlineW'((PosCountW'(PageBytes) - PosCountW'(anchor_q)) >> 4);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_cycle_q <= '0;
+      close_run_q  <= 1'b0;
+    end else if (abort_i || start_i) begin
+      page_cycle_q <= '0;
+      close_run_q  <= 1'b0;
+    end else begin
+      if (page_cycle_q != '1) page_cycle_q <= page_cycle_q + 1'b1;
+      close_run_q <= (state_q == MatchSeek) && page_full_i &&
+                     (finish_cycle >= DeadlineW'(LastRecordCycle));
+    end
+  end
+
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,6 +398,7 @@ module mtc_comp_match
       if (seek_go) begin
         if (page_done) begin
           state_q <= MatchIdle;
+          cur_q   <= PosCountW'(PageBytes);
         end else if (found) begin
           state_q      <= MatchExtend;
           start_q      <= found_pos;
