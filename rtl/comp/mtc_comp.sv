@@ -40,6 +40,8 @@ module mtc_comp
   comp_result_t                             outcome;
   logic                                     start;
   logic                                     abort;
+  logic                                     halt_q;
+  logic                                     halt;
   logic                                     idle_zero;
   logic                                     run_zero;
   logic                                     finished;
@@ -90,13 +92,26 @@ module mtc_comp
   assign zero_found = page_full && page_zero;
   assign idle_zero = (core_q == CoreIdle) && zero_found && !pending_q.valid && !flush_i;
   assign start      = (core_q == CoreIdle) && (page_lines != '0) && !zero_found &&
-                      !pending_q.valid && !flush_i;
+                      !pending_q.valid && !flush_i && !halt_q;
   assign run_zero = (core_q == CoreRun) && zero_found && !flush_i;
   assign kill = (core_q == CoreRun) && !dead_q && !zero_found && (overflow || hopeless);
   assign too_long   = (core_q == CoreRun) && !zero_found && page_full &&
                       (dead_q || overflow || hopeless) && !flush_i;
   assign finished = (core_q == CoreRun) && !zero_found && !dead_q && done && !flush_i;
   assign abort = flush_i || run_zero || kill || too_long;
+
+  // The datapath sees an abort a cycle late, except a flush, because the abort fans out
+  // to most of its flops. A page does not start in that cycle, and the output buffer
+  // drops what the encoder still sends.
+  assign halt = flush_i || halt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_q <= 1'b0;
+    end else begin
+      halt_q <= abort && !flush_i;
+    end
+  end
   assign page_free = idle_zero || run_zero || too_long || finished;
   assign pack_start = (core_q == CoreRun) && !packing_q && !dead_q && !abort;
   assign stream     = result_q.valid && !release_i && !flush_i && !result_q.zero &&
@@ -189,7 +204,7 @@ module mtc_comp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (start),
-      .abort_i     (abort),
+      .abort_i     (halt),
       .retire_i    (retire),
       .lines_i     (page_lines),
       .read_o      (scan_read),
@@ -204,7 +219,7 @@ module mtc_comp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (start),
-      .abort_i     (abort),
+      .abort_i     (halt),
       .page_full_i (page_full),
       .slot_write_i(slot_write),
       .slot_word_i (slot_word),
@@ -223,7 +238,7 @@ module mtc_comp
   mtc_comp_encode u_encode (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .abort_i    (abort),
+      .abort_i    (halt),
       .enable_i   (packing_q),
       .seq_valid_i(seq_valid),
       .seq_i      (seq),
@@ -268,4 +283,6 @@ module mtc_comp
               beat_o.valid |-> result_o.valid && !result_o.zero && !result_o.incompressible, clk_i,
               rst_ni)
   `MTC_ASSERT(release_only_with_result, release_i |-> result_o.valid, clk_i, rst_ni)
+  `MTC_ASSERT(no_read_of_empty, |{scan_read, wide_read} && !halt_q |-> page_lines != '0, clk_i,
+              rst_ni)
 endmodule
