@@ -166,6 +166,7 @@ module mtc_comp_pagebuf
     logic [     Span-1:0][RamW-1:0] words;
     logic [    LineW-1:0]           first_line;
     logic [    LineW-1:0]           next_line;
+    logic [WordBytes-1:0]           wrapped;
 
     if (port >= Ports) begin : g_wide
       assign port_read               = wide_read_i[port-Ports];
@@ -179,6 +180,7 @@ module mtc_comp_pagebuf
 
     assign first_line = first_word[WordW-1:3];
     assign next_line  = first_line + 1'b1;
+    assign wrapped    = ~({WordBytes{1'b1}} << first_word[2:0]);
 
     for (genvar bank = 0; bank < WordBytes; bank++) begin : g_bank
       logic [      2:0] distance;
@@ -187,7 +189,7 @@ module mtc_comp_pagebuf
 
       // Banks below the first word's bank hold their word on the next line
       assign distance  = 3'(bank) - first_word[2:0];
-      assign bank_line = (3'(bank) < first_word[2:0]) ? next_line : first_line;
+      assign bank_line = wrapped[bank] ? next_line : first_line;
       assign bank_read = port_read && (32'(distance) < Span);
 
       mtc_ram_1r1w #(
