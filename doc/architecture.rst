@@ -272,10 +272,30 @@ the corpus.
 
 The bound assumes that a record takes one encoder cycle. Literals are packed
 only when the match that ends their run has been found, at 16 bytes a cycle,
-so a long literal run that ends late in the page is still being packed after
-the scan and can take the page past the bound. No corpus page goes past it,
-but some corner pages of ``comp_synthetic_rate`` do, as the known issues
-record.
+so a long literal run that ends late in the page would still be packed after
+the scan. The finder therefore counts cycles from the page start, and in the
+seek it checks whether packing the rest of the page as literals, from the
+run's anchor at 16 bytes a cycle, would end at cycle 536 or later. Once that
+is true and the page is fully loaded, it sends the last record at once and
+takes no more matches, and the encoder packs the run while the scan goes on.
+Take a page of 3,500 random bytes followed by a repeating tail. Its run
+starts at byte 0, so it is closed at cycle 280, and the page comes out as
+4,096 literals, which is incompressible, although ``LZ4_compress_default``
+fits it in 3,547 bytes. Only pages with a long incompressible stretch late in
+the page lose compression this way. Over the corpus it turns 2 more pages that
+``LZ4_compress_default`` fits in 7 sectors into incompressible ones.
+
+Timing
+~~~~~~
+
+The page buffer drives the macro address pins from its own copies of the
+half flops, one per read port and one for the writes, and registers its full,
+zero and line-count outputs from the next state. The abort of a page (zero
+page, stream too long) reaches the scan, the finder and the encoder a cycle
+late, because it fans out to most of their flops. A flush still acts at once.
+No page starts in the cycle of a late abort. A chunk that the encoder still
+sends in it lands in the half being written, which holds no result, and the
+output buffer starts that half again with the next page.
 
 Decoder pipeline
 ----------------

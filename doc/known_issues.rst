@@ -82,13 +82,6 @@ Failing tests
        fill, 8 to the far AR, 61 to the first far beat, 292 from there to the
        frame write of line 63 and 2 to R (design review row R3-1). With a hit
        the worst is 362.
-   * - ``comp_synthetic_rate``
-     - Literals are packed only once the match that ends their run has been
-       found, at 16 bytes a cycle, so a long literal run that ends late in
-       the page is still being packed after the scan. Pages of 3,500 to 3,552
-       random bytes before a repeating tail take up to 689 cycles against the
-       bound of 568. Every corpus page meets the bound (``make test``,
-       ``comp_ratio``: worst 564 cycles alone, 562 back to back).
 
 Failing timing paths
 --------------------
@@ -137,9 +130,17 @@ Open weaknesses
        not been synthesized again.
    * - Compressor drops
      - The match finder drops hits while it trails the scan, which costs
-       compression on dense pages. Over the corpus 24 pages that
-       ``LZ4_compress_default`` fits in 7 sectors stay NEAR as incompressible
-       (``make test``, ``comp_ratio``).
+       compression on dense pages. It also takes no more matches once the
+       rest of the page as literals could only just be packed in time, which
+       turns a page with a long incompressible stretch late in the page into
+       an incompressible one (a page of 3,500 random bytes followed by a
+       repeating tail, which ``LZ4_compress_default`` fits in 3,547 bytes,
+       for example). Over the corpus 23 pages that ``LZ4_compress_default``
+       fits in 7 sectors stay NEAR as incompressible, 2 of them because of
+       the literal deadline (``make test``, ``comp_ratio``). Streaming the
+       literals of an open run into the output with its header patched later
+       would avoid this, but needs the CRC to be advanced over the run's
+       length when the header is known.
    * - Compressor timing
      - The ``mtc_comp`` row of the synthesis table in the README is from the
        compressor before the rate changes (60 macros). The changed unit, with
@@ -265,8 +266,9 @@ Open weaknesses
        the scan.
    * - Review of the latest changes
      - The metadata flags in a register file with their stage 0 bypass, the
-       decoder start withdraw on preemption, and the cap's reservation at the
-       sweep with frame writes in the near-port round robin came after the
+       decoder start withdraw on preemption, the cap's reservation at the
+       sweep with frame writes in the near-port round robin, and the
+       compressor's literal deadline and late datapath abort came after the
        last independent review and have not been reviewed in the same way.
    * - Repeated tracker code
      - The read and write trackers declare the same staging struct and decode
