@@ -174,7 +174,11 @@ module mtc_comp_match
   assign current_bytes = wide_bytes(cmp_window, cmp_pos_q[2:0]);
 
   // Lanes past the match end limit count as mismatches, so the limit needs no clip after
-  // the priority encoder on this path
+  // the priority encoder on this path. The match end is found as a one-hot lane from
+  // balanced reductions, because it selects the next read address in the same cycle.
+  logic [Step:0] through;
+  logic [Step:0] end_lane;
+
   always_comb begin
     near_end = ({1'b0, cmp_pos_q} >= NearEnd);
     room     = LeadW'(PosW'(MatchEndLimit) - cmp_pos_q);
@@ -182,12 +186,20 @@ module mtc_comp_match
       equal[lane] = (source_bytes[lane*8+:8] == current_bytes[lane*8+:8]) &&
                     (!near_end || (LeadW'(lane) < room));
     end
-    lead = LeadW'(Step);
-    for (int lane = Step - 1; lane >= 0; lane--) begin
-      if (!equal[lane]) lead = LeadW'(lane);
+    for (int lane = 0; lane <= Step; lane++) begin
+      through[lane] = &(equal | ~Step'((1 << lane) - 1));
+    end
+    for (int lane = 0; lane < Step; lane++) begin
+      end_lane[lane] = through[lane] && !equal[lane];
+    end
+    end_lane[Step] = through[Step];
+
+    lead           = '0;
+    for (int lane = 0; lane <= Step; lane++) begin
+      lead = lead | (end_lane[lane] ? LeadW'(lane) : '0);
     end
     matched = lead;
-    stop    = near_end || (lead != LeadW'(Step));
+    stop    = near_end || !through[Step];
     finish  = cmp_pos_q + PosW'(matched);
   end
 
@@ -211,6 +223,9 @@ module mtc_comp_match
 
   always_comb begin
     logic [WordCountW-1:0] word;
+    logic [      Ends-1:0] pos_column;
+    logic [      Ends-1:0] key_column;
+    logic [      Ends-1:0] skip_column;
     logic [           4:0] place;
     logic [           1:0] side;
     logic [           2:0] lane;
@@ -243,12 +258,23 @@ module mtc_comp_match
       resume_after_key[count] = near_after_key[side][lane];
       resume_skip[count] = {word + 1'b1, 3'd0};
     end
-    chain_known     = resume_known[matched];
-    chain_hit       = resume_hit[matched];
-    chain_start     = resume_start[matched] && !crowded_q;
-    chain_pos       = resume_pos[matched];
-    chain_after_key = resume_after_key[matched];
-    chain_skip      = resume_skip[matched];
+    chain_known = |(end_lane & resume_known);
+    chain_hit   = |(end_lane & resume_hit);
+    chain_start = |(end_lane & resume_start) && !crowded_q;
+    for (int bit_index = 0; bit_index < PosW; bit_index++) begin
+      for (int count = 0; count < Ends; count++) begin
+        pos_column[count] = resume_pos[count][bit_index];
+        key_column[count] = resume_after_key[count][bit_index];
+      end
+      chain_pos[bit_index]       = |(end_lane & pos_column);
+      chain_after_key[bit_index] = |(end_lane & key_column);
+    end
+    for (int bit_index = 0; bit_index < PosCountW; bit_index++) begin
+      for (int count = 0; count < Ends; count++) begin
+        skip_column[count] = resume_skip[count][bit_index];
+      end
+      chain_skip[bit_index] = |(end_lane & skip_column);
+    end
   end
 
   // Next source read, one step ahead of the compare
