@@ -658,6 +658,13 @@ std::vector<Page> synthetic_pages(uint64_t seed) {
     for (int i = 4096 - tail; i < 4096; ++i) page.bytes[size_t(i)] = uint8_t(rng.next() | 1);
     pages.push_back(page);
   }
+  // A compressible head, then random bytes to the end that still fit in 3,584 bytes,
+  // so the rest of the page is one long literal run that the finder closes early
+  for (int start : {600, 900, 1200, 1800, 2400, 3000}) {
+    Page page = blank("zeros, random from byte " + std::to_string(start));
+    for (int i = start; i < 4096; ++i) page.bytes[size_t(i)] = uint8_t(rng.next());
+    pages.push_back(page);
+  }
   for (int at : {0, 1, 63, 64, 2048, 4031, 4095}) {
     Page page = blank("single nonzero byte at " + std::to_string(at));
     page.bytes[size_t(at)] = 0x80;
