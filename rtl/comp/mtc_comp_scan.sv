@@ -256,7 +256,9 @@ module mtc_comp_scan
     end
   end
 
-  assign slot_write_o = s3_valid_q && !abort_i;
+  // A slot still goes out in an abort cycle, which keeps the abort off the write enables of
+  // the finder's window. The finder drops it, because its counts restart with the next page.
+  assign slot_write_o = s3_valid_q;
   assign slot_word_o  = s3_word_q;
 
   // Checks
