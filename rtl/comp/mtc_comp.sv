@@ -78,6 +78,7 @@ module mtc_comp
   logic                                     done;
   logic                                     overflow;
   logic                                     hopeless;
+  logic                                     closed;
   logic                                     too_long;
   logic         [StreamLenW-1:0]            length;
   logic         [      CrcW-1:0]            crc;
@@ -204,7 +205,7 @@ module mtc_comp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (start),
-      .abort_i     (halt),
+      .abort_i     (halt || closed),
       .retire_i    (retire),
       .lines_i     (page_lines),
       .read_o      (scan_read),
@@ -226,6 +227,7 @@ module mtc_comp
       .slot_i      (slot),
       .retire_o    (retire),
       .hopeless_o  (hopeless),
+      .closed_o    (closed),
       .backlog_i   (backlog),
       .read_o      (wide_read[ExtendPort]),
       .read_word_o (wide_word[ExtendPort]),

@@ -21,6 +21,7 @@ module mtc_comp_match
     input  window_slot_t                  slot_i,
     output logic         [WordCountW-1:0] retire_o,
     output logic                          hopeless_o,
+    output logic                          closed_o,
 
     // encoder queue fill
     input logic [SeqCountW-1:0] backlog_i,
@@ -375,6 +376,10 @@ module mtc_comp_match
       crowded_q <= (lag >= ScheduleW'(LagLimit)) || (backlog_i >= SeqCountW'(BacklogLimit));
     end
   end
+
+  // The scan stops with an early last record, because its remaining words feed no match
+  // and the page can end before the scan would drain
+  assign closed_o = close_run_q && seek_go;
 
   assign finish_cycle = DeadlineW'(page_cycle_q) +
                         DeadlineW'((PosCountW'(PageBytes) - PosCountW'(anchor_q)) >> 4);
