@@ -90,14 +90,14 @@ module mtc_comp_match
 
   // Literal deadline. The literals of a run are packed only once the run is closed, at
   // sixteen bytes a cycle, so a long run still open late in the page would be packed after
-  // the scan. Once the rest of the page as literals would only just finish by
-  // LastRecordCycle, we send the last record at once and take no more matches. This costs
-  // compression only on pages with a long stretch of incompressible bytes near the end.
-  localparam int unsigned CycleW = 10;
-  localparam int unsigned LastRecordCycle = 536;
-  localparam int unsigned DeadlineW = CycleW + 1;
+  // the scan. Once the rest of the page as literals would only just be packed by schedule
+  // count LastRecordSchedule, we send the last record at once and take no more matches.
+  // The schedule follows the scan, so a page loaded slowly gets a later deadline. This
+  // costs compression only on pages with a long stretch of incompressible bytes near the
+  // end.
+  localparam int unsigned LastRecordSchedule = 536;
+  localparam int unsigned DeadlineW = ScheduleW + 1;
 
-  logic [    CycleW-1:0]           page_cycle_q;
   logic [ DeadlineW-1:0]           finish_cycle;
   logic                            close_run_q;
 
@@ -381,20 +381,17 @@ module mtc_comp_match
   // and the page can end before the scan would drain
   assign closed_o = close_run_q && seek_go;
 
-  assign finish_cycle = DeadlineW'(page_cycle_q) +
+  assign finish_cycle = DeadlineW'(schedule_q) +
                         DeadlineW'((PosCountW'(PageBytes) - PosCountW'(anchor_q)) >> 4);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      page_cycle_q <= '0;
-      close_run_q  <= 1'b0;
+      close_run_q <= 1'b0;
     end else if (abort_i || start_i) begin
-      page_cycle_q <= '0;
-      close_run_q  <= 1'b0;
+      close_run_q <= 1'b0;
     end else begin
-      if (page_cycle_q != '1) page_cycle_q <= page_cycle_q + 1'b1;
       close_run_q <= (state_q == MatchSeek) && page_full_i &&
-                     (finish_cycle >= DeadlineW'(LastRecordCycle));
+                     (finish_cycle >= DeadlineW'(LastRecordSchedule));
     end
   end
 
