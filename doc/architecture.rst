@@ -273,17 +273,18 @@ the corpus.
 The bound assumes that a record takes one encoder cycle. Literals are packed
 only when the match that ends their run has been found, at 16 bytes a cycle,
 so a long literal run that ends late in the page would still be packed after
-the scan. The finder therefore counts cycles from the page start, and in the
-seek it checks whether packing the rest of the page as literals, from the
-run's anchor at 16 bytes a cycle, would end at cycle 536 or later. Once that
-is true and the page is fully loaded, it sends the last record at once and
-takes no more matches, and the encoder packs the run while the scan goes on.
-Take a page of 3,500 random bytes followed by a repeating tail. Its run
-starts at byte 0, so it is closed at cycle 280, and the page comes out as
-4,096 literals, which is incompressible, although ``LZ4_compress_default``
-fits it in 3,547 bytes. Only pages with a long incompressible stretch late in
-the page lose compression this way. Over the corpus it turns 2 more pages that
-``LZ4_compress_default`` fits in 7 sectors into incompressible ones.
+the scan. The finder therefore checks in the seek whether packing the rest of
+the page as literals, from the run's anchor at 16 bytes a cycle, would end at
+a schedule count of 536 or later. The schedule is the count that also bounds
+the finder's lag. It follows the scanner's slot writes, so a page whose lines
+arrive slowly gets a later deadline. Once the check is true and the page is
+fully loaded, the finder sends the last record at once, takes no more matches
+and stops the scan, and the encoder packs the run. Take a page of 3,500
+random bytes followed by a repeating tail. Its run starts at byte 0, so it is
+closed at a schedule count of 280, and the page comes out as 4,096 literals,
+which is incompressible, although ``LZ4_compress_default`` fits it in 3,547
+bytes. Only pages with a long incompressible stretch late in the page lose
+compression this way, and no corpus page does.
 
 Timing
 ~~~~~~
@@ -295,7 +296,16 @@ page, stream too long) reaches the scan, the finder and the encoder a cycle
 late, because it fans out to most of their flops. A flush still acts at once.
 No page starts in the cycle of a late abort. A chunk that the encoder still
 sends in it lands in the half being written, which holds no result, and the
-output buffer starts that half again with the next page.
+output buffer starts that half again with the next page. For the same reason
+the window slots of the finder are written without the abort in their
+enable, and the finder ignores a slot written in an abort cycle.
+
+The loop from the page buffer read data through the compare and the chain
+pick to the next read address is what sets the finder's rate, so it stays in
+one cycle. We keep it short instead. The match end is a one-hot lane from
+balanced reductions, it selects the chain candidate with an AND-OR, and the
+page buffer chooses each bank's line between the first line and the next
+instead of adding per bank.
 
 Decoder pipeline
 ----------------

@@ -135,8 +135,8 @@ Open weaknesses
        turns a page with a long incompressible stretch late in the page into
        an incompressible one (a page of 3,500 random bytes followed by a
        repeating tail, which ``LZ4_compress_default`` fits in 3,547 bytes,
-       for example). Over the corpus 23 pages that ``LZ4_compress_default``
-       fits in 7 sectors stay NEAR as incompressible, 2 of them because of
+       for example). Over the corpus 21 pages that ``LZ4_compress_default``
+       fits in 7 sectors stay NEAR as incompressible, none of them because of
        the literal deadline (``make test``, ``comp_ratio``). Streaming the
        literals of an open run into the output with its header patched later
        would avoid this, but needs the CRC to be advanced over the run's
