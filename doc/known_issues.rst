@@ -96,12 +96,6 @@ decoder's paths are under decoder timing in the open weaknesses.
 
    * - Path
      - Reason
-   * - ``mtc_comp``, ``u_pagebuf.page_half_o`` to the page buffer read
-       addresses and enables and to ``u_match.source_q``, ``issue_src_q``
-       and ``cmp_offset_q``, -151 to -55 ps
-     - The page half flop selects the bank of every match read and its
-       source in the same cycle as the address arithmetic, with a fan-out
-       of 48 macro address pins.
    * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
        ``src_rsp_o``, -20 ps
      - The arbiter selects the request combinationally from its inputs to
@@ -142,17 +136,20 @@ Open weaknesses
        would avoid this, but needs the CRC to be advanced over the run's
        length when the header is known.
    * - Compressor timing
-     - The ``mtc_comp`` row of the synthesis table in the README is from the
-       compressor before the rate changes (60 macros). The changed unit, with
-       its doubled output buffer (64 macros), has not been through ``make
-       synth``. A quick run outside the make targets (Yosys and ABC at the
-       slow corner, global placement and ``repair_design`` in OpenROAD, which
-       buffers high-fanout nets in long chains and does not repair timing)
-       reports up to 3.7 ns of negative slack, every worst path ending at the
-       read address of the match finder's page buffer port. It includes
-       1.5 ns on the loop from the page buffer read data through the compare
-       and the chain pick to the next read address. These figures are
-       pessimistic, but that loop is the path to check first.
+     - ``make synth MTC_UNIT=mtc_comp`` meets 2,500 ps before placement with
+       2.3 ps to spare (123,648 cells, 64 ``fakeregfile_128x64``). The worst
+       paths start at the ``flush_i`` port, whose 40% input delay leaves
+       1,450 ps, and end at the match finder's page buffer read addresses. The
+       worst path between registers and macros is the loop from the page
+       buffer read data through the compare and the chain pick to the next
+       read address, which arrives at 1,597 ps (803 ps of slack, from an
+       OpenSTA query on the same netlist). A quick run outside the make
+       targets with global placement, on the compressor before these
+       changes, had put that loop 1.5 ns short. The unit has not been placed
+       since, so that loop is the path to check first after placement. The
+       run was made before the one-hot match end, the slot write enable
+       without the abort and the scan stop of the literal deadline, and
+       those changes have not been synthesized.
    * - Frame ownership check
      - The migration engine's ``FrameHeldOnce`` check counts the frame that a
        demotion reads from its NEAR entry, which comes from the table. Two
