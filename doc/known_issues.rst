@@ -148,8 +148,8 @@ Open weaknesses
        changes, had put that loop 1.5 ns short. The unit has not been placed
        since, so that loop is the path to check first after placement. The
        run was made before the one-hot match end, the slot write enable
-       without the abort and the scan stop of the literal deadline, and
-       those changes have not been synthesized.
+       without the abort, the scan stop of the literal deadline and its
+       schedule count, and those changes have not been synthesized.
    * - Frame ownership check
      - The migration engine's ``FrameHeldOnce`` check counts the frame that a
        demotion reads from its NEAR entry, which comes from the table. Two

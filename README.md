@@ -154,7 +154,7 @@ Figures are from `make synth MTC_UNIT=...`. The decoder row is from a run
 with the sequence queue's head window but before the parser registered its
 stored length. Its failing paths all start at the `setup_i` port, and every
 register-to-register path of that run passes. The compressor row is from a run
-made before its last three timing changes (see the known issues). Most of the
+made before its latest changes (see the known issues). Most of the
 time is spent in technology mapping. That of `mtc_meta` did not finish within
 an hour while its cache flags were 19,456 flops. Its referenced,
 incompressible and PLRU bits now sit in a register file, and valid and dirty
