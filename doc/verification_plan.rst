@@ -216,9 +216,12 @@ Targets
    * - compressed size over the corpus
      - at most 1.25 times ``LZ4_compress_default``, alone and back to back
      - ``make test`` (comp)
-   * - compressor rate on every corpus page
+   * - compressor rate on every corpus page and every corner page
      - 8 input bytes a cycle, so at most 512 cycles plus the pipeline depth
        from first line to result alone, and from result to result back to back
+       on the corpus. The corner pages include random bytes up to the end of
+       a compressible page, so the literal deadline is checked on a stream
+       that is written out.
      - ``make test`` (comp)
    * - fuzzed streams
      - 200,000 with no hang, no out-of-buffer write, no data after an error,
