@@ -96,6 +96,13 @@ decoder's paths are under decoder timing in the open weaknesses.
 
    * - Path
      - Reason
+   * - ``mtc_comp``, ``flush_i`` to the match finder's page buffer read
+       addresses and enable and to ``u_match.source_q``, -68 to -6 ps
+     - The flush port carries 40% of the period as input delay, and the
+       netlist still routes it through the finder's read address logic.
+       The same paths passed with 2.3 ps to spare in a run made before the
+       one-hot match end, the slot write enable without the abort and the
+       two changes to the literal deadline.
    * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
        ``src_rsp_o``, -20 ps
      - The arbiter selects the request combinationally from its inputs to
@@ -136,20 +143,17 @@ Open weaknesses
        would avoid this, but needs the CRC to be advanced over the run's
        length when the header is known.
    * - Compressor timing
-     - ``make synth MTC_UNIT=mtc_comp`` meets 2,500 ps before placement with
-       2.3 ps to spare (123,648 cells, 64 ``fakeregfile_128x64``). The worst
-       paths start at the ``flush_i`` port, whose 40% input delay leaves
-       1,450 ps, and end at the match finder's page buffer read addresses. The
-       worst path between registers and macros is the loop from the page
-       buffer read data through the compare and the chain pick to the next
-       read address, which arrives at 1,597 ps (803 ps of slack, from an
-       OpenSTA query on the same netlist). A quick run outside the make
-       targets with global placement, on the compressor before these
-       changes, had put that loop 1.5 ns short. The unit has not been placed
-       since, so that loop is the path to check first after placement. The
-       run was made before the one-hot match end, the slot write enable
-       without the abort, the scan stop of the literal deadline and its
-       schedule count, and those changes have not been synthesized.
+     - Every path of ``make synth MTC_UNIT=mtc_comp`` that starts at a
+       register or a macro meets 2,500 ps before placement, the worst with
+       691 ps to spare (124,701 cells, 64 ``fakeregfile_128x64``). Only
+       paths from the ``flush_i`` port fail (see the failing timing paths).
+       The loop from the page buffer read data through the compare and the
+       chain pick to the next read address arrives at 1,558 ps (842 ps of
+       slack, from an OpenSTA query on the same netlist). A quick run
+       outside the make targets with global placement, on the compressor
+       before these changes, had put that loop 1.5 ns short. The unit has not
+       been placed since, so that loop is the path to check first after
+       placement.
    * - Frame ownership check
      - The migration engine's ``FrameHeldOnce`` check counts the frame that a
        demotion reads from its NEAR entry, which comes from the table. Two

@@ -143,7 +143,7 @@ models are in `syn/macros.v`.
 | `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 | 23 s |
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
 | `mtc_migrate` | 63,968 | 9,110 | none | +313 | 0 | 161 s |
-| `mtc_comp` | 123,648 | 32,086 | 64 `fakeregfile_128x64` | +2.3 | 0 | 699 s |
+| `mtc_comp` | 124,701 | 32,117 | 64 `fakeregfile_128x64` | -67.7 | 45 | 745 s |
 | `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
 | `mtc_decomp` | 168,795 | not read | 28 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | -535 | 203 | about 43 min wall |
 | `mtc_host` | not finished | | | | | |
@@ -153,8 +153,7 @@ models are in `syn/macros.v`.
 Figures are from `make synth MTC_UNIT=...`. The decoder row is from a run
 with the sequence queue's head window but before the parser registered its
 stored length. Its failing paths all start at the `setup_i` port, and every
-register-to-register path of that run passes. The compressor row is from a run
-made before its latest changes (see the known issues). Most of the
+register-to-register path of that run passes. Most of the
 time is spent in technology mapping. That of `mtc_meta` did not finish within
 an hour while its cache flags were 19,456 flops. Its referenced,
 incompressible and PLRU bits now sit in a register file, and valid and dirty
