@@ -76,13 +76,6 @@ Failing tests
        starts a new promotion, which times out the same way (25 timeouts in
        6,900 cycles at ``JOB_TIMEOUT`` 300 with 800 cycles of far latency,
        design review row R4-9).
-   * - ``comp_synthetic_rate``
-     - Literals are packed only once the match that ends their run has been
-       found, at 16 bytes a cycle, so a long literal run that ends late in
-       the page is still being packed after the scan. Pages of 3,500 to 3,552
-       random bytes before a repeating tail take up to 689 cycles against the
-       bound of 568. Every corpus page meets the bound (``make test``,
-       ``comp_ratio``: worst 564 cycles alone, 562 back to back).
 
 Failing timing paths
 --------------------
@@ -97,12 +90,13 @@ decoder has no failing path (see decoder timing in the open weaknesses).
 
    * - Path
      - Reason
-   * - ``mtc_comp``, ``u_pagebuf.page_half_o`` to the page buffer read
-       addresses and enables and to ``u_match.source_q``, ``issue_src_q``
-       and ``cmp_offset_q``, -151 to -55 ps
-     - The page half flop selects the bank of every match read and its
-       source in the same cycle as the address arithmetic, with a fan-out
-       of 48 macro address pins.
+   * - ``mtc_comp``, ``flush_i`` to the match finder's page buffer read
+       addresses and enable and to ``u_match.source_q``, -68 to -6 ps
+     - The flush port carries 40% of the period as input delay, and the
+       netlist still routes it through the finder's read address logic.
+       The same paths passed with 2.3 ps to spare in a run made before the
+       one-hot match end, the slot write enable without the abort and the
+       two changes to the literal deadline.
    * - ``mtc_meta``, a request valid of one port to the ready of another
        (``ctrl_req_i`` to ``host_req_ready_o``, -43.6 ps, to
        ``mig_req_ready_o``, -23.0 ps, and ``host_req_i`` to
@@ -170,21 +164,29 @@ Open weaknesses
        exercised only by ``top_empty_ring_storm`` with 128 pages.
    * - Compressor drops
      - The match finder drops hits while it trails the scan, which costs
-       compression on dense pages. Over the corpus 24 pages that
-       ``LZ4_compress_default`` fits in 7 sectors stay NEAR as incompressible
-       (``make test``, ``comp_ratio``).
+       compression on dense pages. It also takes no more matches once the
+       rest of the page as literals could only just be packed in time, which
+       turns a page with a long incompressible stretch late in the page into
+       an incompressible one (a page of 3,500 random bytes followed by a
+       repeating tail, which ``LZ4_compress_default`` fits in 3,547 bytes,
+       for example). Over the corpus 21 pages that ``LZ4_compress_default``
+       fits in 7 sectors stay NEAR as incompressible, none of them because of
+       the literal deadline (``make test``, ``comp_ratio``). Streaming the
+       literals of an open run into the output with its header patched later
+       would avoid this, but needs the CRC to be advanced over the run's
+       length when the header is known.
    * - Compressor timing
-     - The ``mtc_comp`` row of the synthesis table in the README is from the
-       compressor before the rate changes (60 macros). The changed unit, with
-       its doubled output buffer (64 macros), has not been through ``make
-       synth``. A quick run outside the make targets (Yosys and ABC at the
-       slow corner, global placement and ``repair_design`` in OpenROAD, which
-       buffers high-fanout nets in long chains and does not repair timing)
-       reports up to 3.7 ns of negative slack, every worst path ending at the
-       read address of the match finder's page buffer port. It includes
-       1.5 ns on the loop from the page buffer read data through the compare
-       and the chain pick to the next read address. These figures are
-       pessimistic, but that loop is the path to check first.
+     - Every path of ``make synth MTC_UNIT=mtc_comp`` that starts at a
+       register or a macro meets 2,500 ps before placement, the worst with
+       691 ps to spare (124,701 cells, 64 ``fakeregfile_128x64``). Only
+       paths from the ``flush_i`` port fail (see the failing timing paths).
+       The loop from the page buffer read data through the compare and the
+       chain pick to the next read address arrives at 1,558 ps (842 ps of
+       slack, from an OpenSTA query on the same netlist). A quick run
+       outside the make targets with global placement, on the compressor
+       before these changes, had put that loop 1.5 ns short. The unit has not
+       been placed since, so that loop is the path to check first after
+       placement.
    * - Shared far slot handed out again
      - When two FAR entries name one slot and a demotion is given the slot
        between the two promotions' frees, the second free passes the
@@ -295,8 +297,9 @@ Open weaknesses
      - The metadata flags in register files with their stage 0 bypass, the
        decoder start withdraw and the cap's reservation at the sweep were
        reviewed (design review rows R4-1 to R4-9). The per-word clear and the
-       scan copy of the metadata flags and the metadata timing changes came
-       after that review and have not been reviewed in the same way.
+       scan copy of the metadata flags, the metadata timing changes, and the
+       compressor's literal deadline and late datapath abort came after that
+       review and have not been reviewed in the same way.
    * - Allocator slot proof
      - The ``alloc`` proof (the slot rule, with the helper invariants of the
        five ``alloc_*`` proofs assumed) fails its induction step within about

@@ -13,6 +13,7 @@ module mtc_comp_match
     input logic rst_ni,
     input logic start_i,
     input logic abort_i,
+    input logic page_full_i,
 
     // window slots from the scanner
     input  logic                          slot_write_i,
@@ -20,6 +21,7 @@ module mtc_comp_match
     input  window_slot_t                  slot_i,
     output logic         [WordCountW-1:0] retire_o,
     output logic                          hopeless_o,
+    output logic                          closed_o,
 
     // encoder queue fill
     input logic [SeqCountW-1:0] backlog_i,
@@ -82,9 +84,22 @@ module mtc_comp_match
 
   // Rate limit. The schedule follows the scanner's slot writes and keeps counting one
   // word a cycle once the page is written, so the lag also bounds the finder's tail.
-  logic [ ScheduleW-1:0]           schedule_q;
-  logic [ ScheduleW-1:0]           lag;
-  logic                            crowded_q;
+  logic [ScheduleW-1:0] schedule_q;
+  logic [ScheduleW-1:0] lag;
+  logic                 crowded_q;
+
+  // Literal deadline. The literals of a run are packed only once the run is closed, at
+  // sixteen bytes a cycle, so a long run still open late in the page would be packed after
+  // the scan. Once the rest of the page as literals would only just be packed by schedule
+  // count LastRecordSchedule, we send the last record at once and take no more matches.
+  // The schedule follows the scan, so a page loaded slowly gets a later deadline. This
+  // costs compression only on pages with a long stretch of incompressible bytes near the
+  // end.
+  localparam int unsigned LastRecordSchedule = 536;
+  localparam int unsigned DeadlineW = ScheduleW + 1;
+
+  logic [ DeadlineW-1:0]           finish_cycle;
+  logic                            close_run_q;
 
   // Seek on the head word. A miss skips the next word as well when that word has no
   // usable hit, so the seek covers sixteen positions a cycle while keeping the priority
@@ -109,7 +124,7 @@ module mtc_comp_match
   assign head_after_key = slots_q[head_word[SlotW-1:0]].after_key;
   assign next_hit       = slots_q[head_next[SlotW-1:0]].hit;
   assign head_known     = (written_q > head_next) || (written_q == WordCountW'(PageWords));
-  assign page_done      = (cur_q > PosCountW'(LastMatchStart));
+  assign page_done      = (cur_q > PosCountW'(LastMatchStart)) || close_run_q;
 
   always_comb begin
     found      = 1'b0;
@@ -160,7 +175,11 @@ module mtc_comp_match
   assign current_bytes = wide_bytes(cmp_window, cmp_pos_q[2:0]);
 
   // Lanes past the match end limit count as mismatches, so the limit needs no clip after
-  // the priority encoder on this path
+  // the priority encoder on this path. The match end is found as a one-hot lane from
+  // balanced reductions, because it selects the next read address in the same cycle.
+  logic [Step:0] through;
+  logic [Step:0] end_lane;
+
   always_comb begin
     near_end = ({1'b0, cmp_pos_q} >= NearEnd);
     room     = LeadW'(PosW'(MatchEndLimit) - cmp_pos_q);
@@ -168,12 +187,20 @@ module mtc_comp_match
       equal[lane] = (source_bytes[lane*8+:8] == current_bytes[lane*8+:8]) &&
                     (!near_end || (LeadW'(lane) < room));
     end
-    lead = LeadW'(Step);
-    for (int lane = Step - 1; lane >= 0; lane--) begin
-      if (!equal[lane]) lead = LeadW'(lane);
+    for (int lane = 0; lane <= Step; lane++) begin
+      through[lane] = &(equal | ~Step'((1 << lane) - 1));
+    end
+    for (int lane = 0; lane < Step; lane++) begin
+      end_lane[lane] = through[lane] && !equal[lane];
+    end
+    end_lane[Step] = through[Step];
+
+    lead           = '0;
+    for (int lane = 0; lane <= Step; lane++) begin
+      lead = lead | (end_lane[lane] ? LeadW'(lane) : '0);
     end
     matched = lead;
-    stop    = near_end || (lead != LeadW'(Step));
+    stop    = near_end || !through[Step];
     finish  = cmp_pos_q + PosW'(matched);
   end
 
@@ -197,6 +224,9 @@ module mtc_comp_match
 
   always_comb begin
     logic [WordCountW-1:0] word;
+    logic [      Ends-1:0] pos_column;
+    logic [      Ends-1:0] key_column;
+    logic [      Ends-1:0] skip_column;
     logic [           4:0] place;
     logic [           1:0] side;
     logic [           2:0] lane;
@@ -229,12 +259,23 @@ module mtc_comp_match
       resume_after_key[count] = near_after_key[side][lane];
       resume_skip[count] = {word + 1'b1, 3'd0};
     end
-    chain_known     = resume_known[matched];
-    chain_hit       = resume_hit[matched];
-    chain_start     = resume_start[matched] && !crowded_q;
-    chain_pos       = resume_pos[matched];
-    chain_after_key = resume_after_key[matched];
-    chain_skip      = resume_skip[matched];
+    chain_known = |(end_lane & resume_known);
+    chain_hit   = |(end_lane & resume_hit);
+    chain_start = |(end_lane & resume_start) && !crowded_q;
+    for (int bit_index = 0; bit_index < PosW; bit_index++) begin
+      for (int count = 0; count < Ends; count++) begin
+        pos_column[count] = resume_pos[count][bit_index];
+        key_column[count] = resume_after_key[count][bit_index];
+      end
+      chain_pos[bit_index]       = |(end_lane & pos_column);
+      chain_after_key[bit_index] = |(end_lane & key_column);
+    end
+    for (int bit_index = 0; bit_index < PosCountW; bit_index++) begin
+      for (int count = 0; count < Ends; count++) begin
+        skip_column[count] = resume_skip[count][bit_index];
+      end
+      chain_skip[bit_index] = |(end_lane & skip_column);
+    end
   end
 
   // Next source read, one step ahead of the compare
@@ -336,6 +377,24 @@ module mtc_comp_match
     end
   end
 
+  // The scan stops with an early last record, because its remaining words feed no match
+  // and the page can end before the scan would drain
+  assign closed_o = close_run_q && seek_go;
+
+  assign finish_cycle = DeadlineW'(schedule_q) +
+                        DeadlineW'((PosCountW'(PageBytes) - PosCountW'(anchor_q)) >> 4);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_run_q <= 1'b0;
+    end else if (abort_i || start_i) begin
+      close_run_q <= 1'b0;
+    end else begin
+      close_run_q <= (state_q == MatchSeek) && page_full_i &&
+                     (finish_cycle >= DeadlineW'(LastRecordSchedule));
+    end
+  end
+
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,6 +426,7 @@ module mtc_comp_match
       if (seek_go) begin
         if (page_done) begin
           state_q <= MatchIdle;
+          cur_q   <= PosCountW'(PageBytes);
         end else if (found) begin
           state_q      <= MatchExtend;
           start_q      <= found_pos;

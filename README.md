@@ -107,7 +107,7 @@ the requirements.
 | Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata hit: max 341, median 339; metadata miss: max 408, median 406; the 16 densest ELF pages (520 to 725 sequences): max 342 with a hit, 409 with a miss | `make test` (`top_perf_far_latency`, `top_perf_far_latency_dense`) |
 | Any stream, however malformed | ends within 1,200 cycles | 439 cycles AR to last beat at the top level, 281 cycles after the last beat in the decoder bench; the worst legal streams end 356 cycles after their first beat in the decoder bench and return their last line 491 cycles after AR at the top level with a metadata miss | `make test` (`top_far_malformed`, `decomp_fuzz_subset`, `decomp_worst`, `top_worst_streams`) |
 | Compressed size over the corpus | at most 1.25 times `LZ4_compress_default` | 1.103 (ELF 1.118, Python 1.101) over 552 pages, alone and back to back | `make test` (`comp_ratio`) |
-| Compressor rate, every corpus page | 8 input bytes per cycle, 512 cycles plus a fixed depth of 56 | alone: median 538, worst 556 cycles from first line to result; back to back: median 536, worst 554 from result to result | `make test` (`comp_ratio`) |
+| Compressor rate, every corpus page and corner page | 8 input bytes per cycle, 512 cycles plus a fixed depth of 56 | corpus alone: median 538, worst 556 cycles from first line to result; back to back: median 536, worst 554 from result to result; corner pages alone: worst 554 | `make test` (`comp_ratio`, `comp_synthetic_rate`) |
 | Fuzzed streams | 200,000, no hang, no write outside a buffer, no data after an error, at least 99.9% agreement with `LZ4_decompress_safe` | 200,000 with 0 hangs, 0 failures, 99.962% agreement (66 zero-offset streams) | `make fuzz` |
 | Fuzzed streams, CI subset | as above | 40,000 with 0 failures, 99.948% agreement | `make test` (`decomp_fuzz_subset`) |
 | Protocol models | complete with no error | both complete with no error, in seconds | `make model` |
@@ -143,7 +143,7 @@ models are in `syn/macros.v`.
 | `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 | 23 s |
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
 | `mtc_migrate` | 67,750 | 9,723 | none | +281 | 0 | 228 s |
-| `mtc_comp` | 125,377 | 32,161 | 64 `fakeregfile_128x64` | -151 | 103 | 682 s |
+| `mtc_comp` | 124,701 | 32,117 | 64 `fakeregfile_128x64` | -67.7 | 45 | 745 s |
 | `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
 | `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
 | `mtc_host` | 202,649 | 33,051 | 25 `fakeregfile_64x64` | -1,050 | 2,000 or more | 1,548 s |
