@@ -124,15 +124,17 @@ module mtc_alloc
   logic [     ClassW-1:0]             refill_class;
   logic [EntryCountW-1:0]             refill_reserved;
   logic [EntryCountW-1:0]             refill_held;
+  logic [ NumClasses-1:0][LevelW-1:0] settled_level;
   logic [ NumClasses-1:0][LevelW-1:0] prefetch_level;
 
   always_comb begin
     for (int unsigned size_class = 0; size_class < NumClasses; size_class++) begin
-      prefetch_level[size_class] = LevelW'(prefetch_count_q[size_class])
-                                 + LevelW'(refill_inbound_q[size_class])
-                                 + LevelW'(free_inbound_q[size_class]);
+      settled_level[size_class] = LevelW'(prefetch_count_q[size_class])
+                                + LevelW'(refill_inbound_q[size_class])
+                                + LevelW'(free_inbound_q[size_class]);
+      prefetch_level[size_class] = settled_level[size_class];
       if (refill_active && refill_class == ClassW'(size_class)) begin
-        prefetch_level[size_class] = prefetch_level[size_class] + LevelW'(refill_reserved);
+        prefetch_level[size_class] = settled_level[size_class] + LevelW'(refill_reserved);
       end
     end
   end
@@ -262,6 +264,10 @@ module mtc_alloc
     assign refill_busy[size_class] = refill_inbound_q[size_class] >= InboundW'(RefillOpsPerClass);
   end
 
+  // The refill sees the level without its own reservation. It picks a ring
+  // line only while idle and never bump-picks the class it is refilling, so
+  // the reservation cannot change a pick, and leaving it out keeps the refill
+  // class register off the path to the entry port.
   mtc_alloc_refill #(
       .LineAddrW      (LineAddrW),
       .CountW         (CountW),
@@ -277,7 +283,7 @@ module mtc_alloc
       .head_i       (head_q),
       .ring_count_i (ring_count_q),
       .bump_i       (bump_q),
-      .level_i      (prefetch_level),
+      .level_i      (settled_level),
       .busy_i       (refill_busy),
       .take_o       (refill_take),
       .take_count_o (refill_take_count),
