@@ -107,12 +107,18 @@ Open weaknesses
    * - Item
      - Reason
    * - Allocator timing margin
-     - The allocator meets 2,500 ps before placement with 7.5 ps to spare
-       (``make synth MTC_UNIT=mtc_alloc``). The worst path runs from the
-       refill class register of ``u_refill`` to ``req_ready_o``, and about
-       1,000 ps of it is the buffer tree on that register, which feeds every
-       per-class compare. Placement can take the margin away, in which case
-       the request side needs its own copy of the refill class register.
+     - The allocator meets 2,500 ps before placement with 6.5 ps to spare
+       when its module boundaries are kept
+       (``make synth MTC_UNIT=mtc_alloc SYNTH_HIERARCHICAL=1``). The worst
+       path is the combinational one from ``req_i`` to ``req_ready_o``,
+       which has the 450 ps budget of a port-to-port path. The refill picks
+       from the prefetch level without its own reservation, and no path goes
+       from the refill class register through the reserved count and the
+       level back into the entry port. The path from that register to
+       ``req_ready_o`` has 370.7 ps to spare in the same run, and the request
+       side needs no copy of it. Placement can still take the margin of the
+       request path. The block-level run with kept boundaries has not been
+       repeated since this change.
    * - Migration timing
      - ``mtc_migrate`` met 2,500 ps with 313 ps to spare before placement
        (``make synth MTC_UNIT=mtc_migrate``) before the bandwidth cap took

@@ -144,14 +144,15 @@ models are in `syn/macros.v`.
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
 | `mtc_migrate` | 63,968 | 9,110 | none | +313 | 0 | 161 s |
 | `mtc_comp` | 125,377 | 32,161 | 64 `fakeregfile_128x64` | -151 | 103 | 682 s |
-| `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
+| `mtc_alloc` | 102,136 | 12,957 | none | +6.5 | 0 | 413 s |
 | `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
 | `mtc_host` | not finished | | | | | |
 | `mtc_meta` | not finished | | | | | over an hour |
 | `mtc_top` | not finished | | | | | stopped at 3 hours |
 
-Figures are from `make synth MTC_UNIT=...`. The decoder row is from the
-decoder with four sequences a beat, and its worst path is the stream CRC
+Figures are from `make synth MTC_UNIT=...`. The allocator row is from a run
+with `SYNTH_HIERARCHICAL=1`, which keeps the boundary of each submodule. The
+decoder row is from the decoder with four sequences a beat, and its worst path is the stream CRC
 fold. Most of the time is spent in technology mapping. That of `mtc_meta` did not finish within
 an hour while its cache flags were 19,456 flops. Its referenced,
 incompressible and PLRU bits now sit in a register file, and valid and dirty
