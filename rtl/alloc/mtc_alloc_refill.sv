@@ -230,4 +230,9 @@ module mtc_alloc_refill
   `MTC_ASSERT(BumpWithinSlots,
               entry_valid_o && entry_bump_o |-> bump_i[entry_class_o] < slots_i[entry_class_o],
               clk_i, rst_ni)
+
+  // A bump pick never takes the class being refilled. The parent relies on
+  // this when it leaves the reservation out of level_i.
+  `MTC_ASSERT(BumpSkipsRefillClass,
+              entry_valid_o && entry_bump_o && active_o |-> entry_class_o != class_q, clk_i, rst_ni)
 endmodule
