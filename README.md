@@ -144,13 +144,15 @@ models are in `syn/macros.v`.
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
 | `mtc_migrate` | 67,750 | 9,723 | none | +281 | 0 | 228 s |
 | `mtc_comp` | 124,701 | 32,117 | 64 `fakeregfile_128x64` | -67.7 | 45 | 745 s |
-| `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
+| `mtc_alloc` | 102,136 | 12,957 | none | +6.5 | 0 | 413 s |
 | `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
 | `mtc_host` | 202,649 | 33,051 | 25 `fakeregfile_64x64` | -1,050 | 2,000 or more | 1,548 s |
 | `mtc_meta` | 65,980 | 63,549 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -43.6 | 3 | 598 s |
 | `mtc_top` | not finished | | | | | stopped at 3 hours |
 
-Figures are from `make synth MTC_UNIT=...`. The decoder row is from the
+Figures are from `make synth MTC_UNIT=...`. The allocator row is from a run
+with `SYNTH_HIERARCHICAL=1`, which keeps the boundary of each submodule. The
+decoder row is from the
 decoder with four sequences a beat, and its worst path is the stream CRC
 fold. Most of the time is spent in technology mapping. `mtc_meta` did not
 get through mapping in an hour while its valid and dirty bits were 8,192
