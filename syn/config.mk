@@ -29,6 +29,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # that is storage proper goes through the RAM wrappers to macros
 export SYNTH_MEMORY_MAX_BITS = 8192
 
+# Die size
+# A unit with more port bits than a 40% die edge can hold is given a square
+# die instead, with 0.12 um of edge per port bit. The pin placer keeps two M4
+# or M5 tracks between pins, about 0.096 um, and we add a quarter for routing.
+MTC_PORT_BITS_mtc_near_arb = 6192
+MTC_PORT_BITS_mtc_migrate = 6396
+MTC_PORT_BITS := $(MTC_PORT_BITS_$(MTC_UNIT))
+ifneq ($(MTC_PORT_BITS),)
+MTC_DIE_SIDE := $(shell echo $$(( $(MTC_PORT_BITS) * 3 / 100 + 1 )))
+export DIE_AREA = 0 0 $(MTC_DIE_SIDE) $(MTC_DIE_SIDE)
+MTC_CORE_EDGE := $(shell echo $$(( $(MTC_DIE_SIDE) - 2 )))
+export CORE_AREA = 2 2 $(MTC_CORE_EDGE) $(MTC_CORE_EDGE)
+else
 export CORE_UTILIZATION = 40
+endif
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
