@@ -95,17 +95,30 @@ pnr:
 	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl > $(FLOW_WORK)/pnr_sta.log 2>&1
 	python3 syn/report.py --layout $(FLOW_WORK)
 
-# The synthesized netlist of make synth, simulated from X in Icarus
-GATES_NETLIST ?= /tmp/mtc-flow-mtc_top/results/asap7/mtc_top/base/1_2_yosys.v
+# The netlist of make synth, simulated from X in Icarus. The block runs the
+# host test, a unit (MTC_UNIT=mtc_ctrl) only the reset check. Each is run a
+# second time with the reset pin at X, where the check must fail.
+GATES_NETLIST ?= $(FLOW_WORK)/results/asap7/$(MTC_UNIT)/base/1_2_yosys.v
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATES := $(BUILD)/gates/$(MTC_UNIT)
 
 gates:
-	mkdir -p $(BUILD)/gates
-	iverilog -g2012 -o $(BUILD)/gates/tb_gates.vvp -s tb_gates $(CELL_MODELS) syn/macros.v \
+	@test -f $(GATES_NETLIST) || { echo "gates: no netlist $(GATES_NETLIST)"; exit 1; }
+	mkdir -p $(GATES)
+ifeq ($(MTC_UNIT),mtc_top)
+	iverilog -g2012 -o $(GATES)/tb.vvp -s tb_gates $(CELL_MODELS) syn/macros.v \
 	  $(GATES_NETLIST) dv/tb/gates/tb_gates.sv
-	vvp -n $(BUILD)/gates/tb_gates.vvp | tee $(BUILD)/gates/run.log
-	grep -q "^PASS gates" $(BUILD)/gates/run.log
+else
+	python3 dv/tb/gates/unit_bench.py $(CURDIR) $(MTC_UNIT) $(GATES)/tb_gates_unit.sv \
+	  $(GATES)/packages.f
+	iverilog -g2012 -o $(GATES)/tb.vvp -s tb_gates_unit $(CELL_MODELS) syn/macros.v \
+	  -c $(GATES)/packages.f $(GATES_NETLIST) $(GATES)/tb_gates_unit.sv
+endif
+	vvp -n $(GATES)/tb.vvp | tee $(GATES)/run.log
+	vvp -n $(GATES)/tb.vvp +reset_held_unknown | tee $(GATES)/x_check.log
+	grep -q "^PASS gates" $(GATES)/run.log
+	grep -q "^PASS gates x-check" $(GATES)/x_check.log
 
 # Proofs from dv/formal/proofs.list, two at a time. A failed, undecided or
 # timed-out proof fails the target unless it is listed as a known issue.

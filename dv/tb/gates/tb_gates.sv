@@ -233,22 +233,60 @@ module tb_gates;
     .irq_o         (irq)
   );
 
-  // Control outputs known
-  wire [16:0] control = {
+  // Control outputs
+  // Handshakes, PSLVERR and the interrupt must be known in every cycle. The
+  // IDs, responses, lengths and LAST of a channel are checked while its VALID
+  // is high, because AXI leaves them free otherwise.
+  wire [16:0] handshakes = {
     host_awready, host_wready, host_bvalid, host_arready, host_rvalid,
     near_awvalid, near_wvalid, near_bready, near_arvalid, near_rready,
     far_awvalid, far_wvalid, far_bready, far_arvalid, far_rready, apb_pready, irq
   };
+  wire [10:0] host_b_fields = {host_bid, host_bresp, host_bvalid};
+  wire [12:0] host_r_fields = {host_rid, host_rresp, host_rlast, host_ruser, host_rvalid};
+  wire [21:0] near_aw_fields = {near_awid, near_awlen, near_awsize, near_awburst, near_awvalid};
+  wire [65:0] near_w_fields = {near_wstrb, near_wlast, near_wvalid};
+  wire [21:0] near_ar_fields = {near_arid, near_arlen, near_arsize, near_arburst, near_arvalid};
+  wire [17:0] far_aw_fields = {far_awid, far_awlen, far_awsize, far_awburst, far_awvalid};
+  wire [33:0] far_w_fields = {far_wstrb, far_wlast, far_wvalid};
+  wire [17:0] far_ar_fields = {far_arid, far_arlen, far_arsize, far_arburst, far_arvalid};
+  wire [1:0] apb_fields = {apb_pslverr, apb_pready};
+  logic reset_held_unknown;
+  int unknown_cycles = 0;
+
+  // A qualified group passes while its VALID, the lowest bit, is low
+  function automatic logic group_unknown(input logic [65:0] fields);
+    return fields[0] !== 1'b0 && $isunknown(fields);
+  endfunction
+
+  task automatic check_controls;
+    logic [9:0] unknown;
+    unknown = {
+      $isunknown(handshakes),
+      group_unknown(66'(host_b_fields)),
+      group_unknown(66'(host_r_fields)),
+      group_unknown(66'(near_aw_fields)),
+      group_unknown(66'(near_w_fields)),
+      group_unknown(66'(near_ar_fields)),
+      group_unknown(66'(far_aw_fields)),
+      group_unknown(66'(far_w_fields)),
+      group_unknown(66'(far_ar_fields)),
+      $isunknown(apb_fields)
+    };
+    checks++;
+    if (unknown != '0) begin
+      errors++;
+      unknown_cycles++;
+      $display("FAIL cycle %0d: control outputs unknown, groups %b, handshakes %b (reset %b)", cycle,
+               unknown, handshakes, rst_n);
+    end
+  endtask
 
   initial begin
     @(negedge clk);
     forever begin
       #1;
-      checks++;
-      if ($isunknown(control)) begin
-        errors++;
-        $display("FAIL cycle %0d: control outputs unknown %b (reset %b)", cycle, control, rst_n);
-      end
+      check_controls();
       if (far_awvalid === 1'b1 || far_wvalid === 1'b1 || far_arvalid === 1'b1) begin
         errors++;
         $display("FAIL cycle %0d: far-tier request with migration disabled", cycle);
@@ -476,6 +514,19 @@ module tb_gates;
     merged = {pattern[LineW-1:LineW/2], second[LineW/2-1:0]};
 
     // Reset from X
+    // With +reset_held_unknown the reset pin stays X, and the run must end in
+    // a failure of the control check. This shows the check sees the netlist.
+    reset_held_unknown = $test$plusargs("reset_held_unknown");
+    if (reset_held_unknown) begin
+      rst_n = 1'bx;
+      repeat (12) @(negedge clk);
+      #2;
+      if (unknown_cycles > 0)
+        $display("PASS gates x-check: control outputs unknown in %0d of %0d cycles",
+                 unknown_cycles, checks);
+      else $display("FAIL gates x-check: every control output known with the reset at X");
+      $finish;
+    end
     repeat (8) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
