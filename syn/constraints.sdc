@@ -6,9 +6,9 @@ set io_min 50
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
+set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set_input_delay -max $io_max -clock clk $inputs
+set_input_delay -min $io_min -clock clk $inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $io_min -clock clk [all_outputs]
 

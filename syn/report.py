@@ -100,6 +100,44 @@ def read_layout(folder):
     return slacks, violations, unrouted
 
 
+def port_bits(netlist, design):
+    text = netlist.read_text()
+    match = re.search(rf"^module {re.escape(design)}\b.*?^endmodule", text, re.S | re.M)
+    if not match:
+        fail(f"no module {design} in {netlist}")
+    bits = []
+    for direction, high, low, name in re.findall(
+            r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+?);", match.group(0), re.M):
+        name = name.lstrip("\\")
+        if high:
+            step = 1 if int(high) >= int(low) else -1
+            bits += [f"{name}[{bit}]" for bit in range(int(low), int(high) + step, step)]
+        else:
+            bits.append(name)
+    return bits
+
+
+def unbudgeted_ports(folder, design):
+    """Port bits without both a minimum and a maximum delay in the written SDC."""
+    results = folder.parents[3] / "results" / folder.parents[1].name / design / "base"
+    sdc = results / "6_final.sdc"
+    netlist = results / "6_final.v"
+    for path in (sdc, netlist):
+        if not path.exists():
+            fail(f"missing {path}")
+    text = sdc.read_text().replace("\\\n", " ")
+    clocks = set()
+    for names in re.findall(r"create_clock .*?\[get_ports \{([^}]*)\}\]", text):
+        clocks.update(names.split())
+    seen = {}
+    for command, bound, names in re.findall(
+            r"set_(input|output)_delay .*?-(min|max) .*?\[get_ports \{([^}]*)\}\]", text):
+        for name in names.split():
+            seen.setdefault(name, set()).add(bound)
+    return [bit for bit in port_bits(netlist, design)
+            if bit not in clocks and seen.get(bit) != {"min", "max"}]
+
+
 def grouped(paths):
     groups = {}
     for slack, start, end in paths:
@@ -123,6 +161,11 @@ def main():
         for work in args.work:
             for folder in design_folders(work):
                 slacks, violations, unrouted = read_layout(folder)
+                unbudgeted = unbudgeted_ports(folder, folder.parent.name)
+                if unbudgeted:
+                    print(f"{folder.parent.name}: {len(unbudgeted)} port bits lack a minimum or"
+                          f" maximum delay, first {unbudgeted[0]}")
+                bad |= bool(unbudgeted)
                 figures = "  ".join(f"{corner} setup {setup:.1f} hold {hold:.1f}"
                                     for corner, (setup, hold) in sorted(slacks.items()))
                 state = "nets left unrouted" if unrouted else "every net routed"
