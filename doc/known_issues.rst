@@ -110,9 +110,15 @@ decoder's paths are under decoder timing in the open weaknesses.
        source in the same cycle as the address arithmetic, with a fan-out
        of 48 macro address pins.
    * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
-       ``src_rsp_o``, -20 ps
+       ``src_rsp_o``, -20 ps. After CTS in ``make pnr
+       MTC_UNIT=mtc_near_arb``, -345 ps from a source's request valid
+       (``src_req_i[2680]``) to ``near_req_o[308]``, 706 failing endpoints
      - The arbiter selects the request combinationally from its inputs to
-       the near-tier port, so the path is input to output.
+       the near-tier port, so the path is input to output. In the layout it
+       takes 795 ps against the 450 ps the port budgets leave, part of it in
+       wires to pins spread over a 186 um die. The timing repair cannot fix
+       it. A register stage on the request side, or a grant registered one
+       cycle ahead, is needed in the RTL.
 
 Open weaknesses
 ---------------
@@ -309,11 +315,14 @@ Not run
      - Reason
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit.
-       Only ``make pnr MTC_UNIT=mtc_near_arb`` was started. It stopped at pin
-       placement, because the unit's 6,192 port bits need a die perimeter of
-       594 um and 40% utilization gives 168 um. Its input-to-output path also
-       fails setup before placement. No unit has been routed, so there is no
-       setup, hold or DRC figure after layout.
+       ``mtc_near_arb`` was placed and clock-tree synthesized on a 186 um die
+       sized for its 6,192 port bits and stopped in the timing repair after
+       global routing (see the failing timing paths). No unit has been
+       routed to the end, so there is no router DRC figure and no slack
+       after routing. ``mtc_migrate``, ``mtc_alloc``, ``mtc_comp``,
+       ``mtc_decomp``, ``mtc_host`` and ``mtc_meta`` have not been laid out,
+       because each needs more than an hour to route on the build machine,
+       and no reduced-size build has been made.
    * - ``make synth`` on ``mtc_top``
      - A run on the design as it stood before the changes listed here
        (785,286 gates going into mapping) was stopped by a three-hour limit
@@ -322,4 +331,8 @@ Not run
        (still in mapping after an hour, also with its flags in a register
        file) and ``mtc_host`` did not finish either.
    * - Gate-level simulation (``make gates``)
-     - Not run, because no netlist of the whole block exists.
+     - The host test on the netlist of the whole block has not been run,
+       because no such netlist exists yet. The reset check passed on the unit
+       netlists of ``mtc_near_arb`` and ``mtc_ctrl`` (``make gates
+       MTC_UNIT=...``), and failed on both with the reset pin held at X, as
+       it must.

@@ -166,20 +166,72 @@ same 40% budget as the block's, so a combinational path from an input to an
 output of a unit has only 450 ps. The failing paths are listed in the known
 issues.
 
-`make gates` simulates the netlist of `make synth` in Icarus with the ASAP7
-cell models, from X, through a cold start and checked host writes and reads
-against a near-tier memory model (`dv/tb/gates/tb_gates.sv`). It checks that
-every valid, ready and interrupt output is known from the first cycle of
-reset on. It has not been run, because no netlist of the whole block exists
-yet.
+`make gates` simulates a netlist of `make synth` in Icarus with the ASAP7
+cell models, started from X. For the whole block (the default, or
+`GATES_NETLIST=...`) the bench `dv/tb/gates/tb_gates.sv` runs a cold start and
+checked host writes and reads against a near-tier memory model. From the first
+cycle of reset on, every VALID and READY of the three AXI ports, `PREADY`,
+`PSLVERR` and the interrupt must be known, and the IDs, lengths, sizes,
+bursts, responses, strobes and `LAST` of a channel must be known whenever its
+VALID is high. With `MTC_UNIT=mtc_ctrl` (for example) the target runs one
+unit netlist instead. `dv/tb/gates/unit_bench.py` then writes a bench from
+the unit's RTL ports that holds every input at zero and checks every one-bit
+output and every `valid` or `ready` field of a struct output through 8 cycles
+of reset and 16 after it. Either bench is run a second time with the reset
+pin held at X, and that run must report unknown control outputs, which shows
+that the check reads the netlist. Only the whole-block test counts for the
+requirement. The unit bench shows that a unit leaves reset cleanly.
+
+| Netlist | Test | Result |
+|---|---|---|
+| `mtc_near_arb` (from `make pnr MTC_UNIT=mtc_near_arb`) | reset check, 10 control terms | passed, and the X-reset run failed as it must |
+| `mtc_ctrl` (from `make pnr MTC_UNIT=mtc_ctrl`) | reset check, 5 control terms | passed, and the X-reset run failed as it must |
+| `mtc_top` | host test | not run, no netlist of the whole block exists yet |
 
 `make pnr` runs the whole stock flow and then reports setup and hold slack of
-the routed design at both corners, router DRC violations and unrouted nets
-(`syn/pnr_sta.tcl`, `syn/report.py --layout`). The block is far past 40,000
-cells, so the layout is run unit by unit from the same config and SDC
-(`make pnr MTC_UNIT=mtc_near_arb`). No unit has been routed yet. The one run
-started, of `mtc_near_arb`, stopped at pin placement, because the unit has
-more port bits than its die edge can hold at 40% utilization.
+the routed design at both corners, router DRC violations, unrouted nets and
+any port bit of the written SDC without both a minimum and a maximum delay
+(`syn/pnr_sta.tcl`, `syn/report.py --layout`). The reset port is given the
+same delays as the data inputs, and a false path, because it is synchronized
+inside the block. The block is far past 40,000 cells, so the layout is run
+unit by unit from the same config and SDC (`make pnr MTC_UNIT=mtc_ctrl`), one
+unit at a time with `JOBS=3`.
+
+A unit normally gets a die for 40% utilization. Two units carry many more
+port bits than that die edge can hold. The pin placer keeps two M4 or M5
+tracks between pins, so `mtc_near_arb` (6,192 port bits, 637 um2 of cells)
+would need a perimeter of 594 um against the 168 um it gets at 40%.
+`syn/config.mk` lists the port bits of such units and gives them a square die
+with 0.12 um of edge per port bit. That is 186 um on a side for
+`mtc_near_arb` and 192 um for `mtc_migrate`. The cells then use about 2% of
+the core, and the wires to the pins are long (678,000 um of I/O net length in
+`mtc_near_arb`). Inside the block these units sit next to their neighbours,
+so their unit layouts are pessimistic for the paths that start or end at a
+port.
+
+Reduced-size layouts of the large units were considered and not built. Their
+size comes mostly from the 512-bit line datapaths and the per-cycle rates
+that the requirements set (16 bytes a cycle in the decoder, 8 in the
+compressor with its 16-bank hash table), which no package constant scales
+without changing the design. Scaling the tracker and cache
+counts would shrink `mtc_host` and `mtc_meta`, but even a reduced unit of
+40,000 cells needs well over an hour to route on this machine. The units
+`mtc_alloc`, `mtc_comp`, `mtc_decomp`, `mtc_host` and `mtc_meta` have
+therefore not been laid out.
+
+| Unit | Cells | Die (um) | Last step | Worst setup, WC (ps) | Worst hold, BC (ps) | Router DRC | Every net routed |
+|---|---|---|---|---|---|---|---|
+| `mtc_near_arb` | 7,233 | 186 x 186 | global routing, stopped | -345 after CTS | +0.3 after CTS | not reached | not reached |
+
+The figures are from `make pnr MTC_UNIT=...`. The `mtc_near_arb` run was
+stopped in the timing repair after global routing, which had iterated for
+25 minutes (1,500 passes) without getting past -376 ps, to free the machine
+for `mtc_ctrl`. Its failing paths run from a source's request valid
+(`src_req_i`) through the round-robin pick and the request multiplexer to
+`near_req_o`. They take 795 ps from input to output after CTS against the
+450 ps that the two port budgets leave, and were at -29 ps before placement.
+The arbiter is combinational from its inputs to the near port, so this is a
+matter for the RTL and is listed in the known issues.
 
 ## Packages
 
