@@ -69,7 +69,7 @@ def read_module(files, unit):
 
 
 def control_terms(kind, dims, name, structs, path, port=True):
-    """One-bit output ports and every valid or ready field inside a struct port."""
+    """Plain logic output ports and every valid or ready field inside a struct port."""
     if dims:
         ranges = re.findall(r"\[([^\]:]+):([^\]]+)\]", dims)
         if kind in structs and len(ranges) == 1:
@@ -77,7 +77,7 @@ def control_terms(kind, dims, name, structs, path, port=True):
             index = "index"
             inner = control_terms(kind, "", name, structs, f"{path}[{index}]", port)
             return [(term, (index, high, low)) for term, _ in inner]
-        if kind == "logic" and CONTROL.search(name.removesuffix("_o")):
+        if kind == "logic" and port:
             return [(path, None)]
         return []
     if kind in structs:
@@ -152,7 +152,7 @@ def main():
                       f"  for (genvar {index} = {low}; {index} <= {high}; {index}++) begin : g_{signal}",
                       f"    assign {signal}[{index}] = {term};", "  end"]
         else:
-            lines.append(f"  wire {signal} = {term};")
+            lines.append(f"  wire [$bits({term})-1:0] {signal} = {term};")
         checks += [f"    checks++;", f"    if ($isunknown({signal})) begin", "      errors++;",
                    f"      $display(\"FAIL cycle %0d: {term} is %b (reset %b)\", cycle, {signal}, rst_n);",
                    "    end"]

@@ -175,9 +175,9 @@ cycle of reset on, every VALID and READY of the three AXI ports, `PREADY`,
 bursts, responses, strobes and `LAST` of a channel must be known whenever its
 VALID is high. With `MTC_UNIT=mtc_ctrl` (for example) the target runs one
 unit netlist instead. `dv/tb/gates/unit_bench.py` then writes a bench from
-the unit's RTL ports that holds every input at zero and checks every one-bit
-output and every `valid` or `ready` field of a struct output through 8 cycles
-of reset and 16 after it. Either bench is run a second time with the reset
+the unit's RTL ports that holds every input at zero and checks every output
+that is not a struct, and every `valid` or `ready` field of a struct output,
+through 8 cycles of reset and 16 after it. Either bench is run a second time with the reset
 pin held at X, and that run must report unknown control outputs, which shows
 that the check reads the netlist. Only the whole-block test counts for the
 requirement. The unit bench shows that a unit leaves reset cleanly.
@@ -185,7 +185,7 @@ requirement. The unit bench shows that a unit leaves reset cleanly.
 | Netlist | Test | Result |
 |---|---|---|
 | `mtc_near_arb` (from `make pnr MTC_UNIT=mtc_near_arb`) | reset check, 10 control terms | passed, and the X-reset run failed as it must |
-| `mtc_ctrl` (from `make pnr MTC_UNIT=mtc_ctrl`) | reset check, 5 control terms | passed, and the X-reset run failed as it must |
+| `mtc_ctrl` (from `make pnr MTC_UNIT=mtc_ctrl`) | reset check, 6 control terms | passed, and the X-reset run failed as it must |
 | `mtc_top` | host test | not run, no netlist of the whole block exists yet |
 
 `make pnr` runs the whole stock flow and then reports setup and hold slack of
