@@ -137,10 +137,11 @@ Open weaknesses
        per-class compare. Placement can take the margin away, in which case
        the request side needs its own copy of the refill class register.
    * - Migration timing
-     - ``mtc_migrate`` met 2,500 ps with 313 ps to spare before placement
-       (``make synth MTC_UNIT=mtc_migrate``) before the bandwidth cap took
-       its reservation at the sweep and its depth cut. The changed unit has
-       not been synthesized again.
+     - ``mtc_migrate`` with the bandwidth cap's reservation at the sweep
+       meets 2,500 ps with 313 ps to spare before placement (``make synth
+       MTC_UNIT=mtc_migrate``). The worst path runs from ``comp_beat_i`` to
+       ``comp_beat_ready_o``, which is input to output. The unit has not
+       been laid out.
    * - Compressor drops
      - The match finder drops hits while it trails the scan, which costs
        compression on dense pages. Over the corpus 24 pages that

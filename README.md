@@ -142,7 +142,7 @@ models are in `syn/macros.v`.
 |---|---|---|---|---|---|---|
 | `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 | 23 s |
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
-| `mtc_migrate` | 63,968 | 9,110 | none | +313 | 0 | 161 s |
+| `mtc_migrate` | 64,433 | 9,196 | none | +313 | 0 | 200 s |
 | `mtc_comp` | 125,377 | 32,161 | 64 `fakeregfile_128x64` | -151 | 103 | 682 s |
 | `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
 | `mtc_decomp` | 168,795 | not read | 28 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | -535 | 203 | about 43 min wall |
