@@ -73,10 +73,11 @@ def control_terms(kind, dims, name, structs, path, port=True):
     if dims:
         ranges = re.findall(r"\[([^\]:]+):([^\]]+)\]", dims)
         if kind in structs and len(ranges) == 1:
+            if "[index]" in path:
+                fail(f"nested struct arrays in {path} are not supported")
             high, low = ranges[0]
-            index = "index"
-            inner = control_terms(kind, "", name, structs, f"{path}[{index}]", port)
-            return [(term, (index, high, low)) for term, _ in inner]
+            inner = control_terms(kind, "", name, structs, f"{path}[index]", port)
+            return [(term, ("index", high, low)) for term, _ in inner]
         if kind == "logic" and port:
             return [(path, None)]
         return []
@@ -153,7 +154,7 @@ def main():
                       f"    assign {signal}[{index}] = {term};", "  end"]
         else:
             lines.append(f"  wire [$bits({term})-1:0] {signal} = {term};")
-        checks += [f"    checks++;", f"    if ($isunknown({signal})) begin", "      errors++;",
+        checks += ["    checks++;", f"    if ($isunknown({signal})) begin", "      errors++;",
                    f"      $display(\"FAIL cycle %0d: {term} is %b (reset %b)\", cycle, {signal}, rst_n);",
                    "    end"]
     lines += ["", "  task automatic check_controls;"] + checks + ["  endtask", ""]
