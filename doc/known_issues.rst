@@ -334,6 +334,6 @@ Not run
    * - Gate-level simulation (``make gates``)
      - The host test on the netlist of the whole block has not been run,
        because no such netlist exists yet. The reset check passed on the unit
-       netlists of ``mtc_near_arb`` and ``mtc_ctrl`` (``make gates
-       MTC_UNIT=...``), and failed on both with the reset pin held at X, as
-       it must.
+       netlists of ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and
+       ``mtc_alloc`` (``make gates MTC_UNIT=...``), and failed on each with
+       the reset pin held at X, as it must.

@@ -186,6 +186,8 @@ requirement. The unit bench shows that a unit leaves reset cleanly.
 |---|---|---|
 | `mtc_near_arb` (from `make pnr MTC_UNIT=mtc_near_arb`) | reset check, 10 control terms | passed, and the X-reset run failed as it must |
 | `mtc_ctrl` (from `make pnr MTC_UNIT=mtc_ctrl`) | reset check, 6 control terms | passed, and the X-reset run failed as it must |
+| `mtc_migrate` (from `make synth MTC_UNIT=mtc_migrate`) | reset check, 29 control terms | passed, and the X-reset run failed as it must |
+| `mtc_alloc` (from `make synth MTC_UNIT=mtc_alloc`) | reset check, 13 control terms | passed, and the X-reset run failed as it must |
 | `mtc_top` | host test | not run, no netlist of the whole block exists yet |
 
 `make pnr` runs the whole stock flow and then reports setup and hold slack of
