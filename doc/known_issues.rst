@@ -316,10 +316,13 @@ Not run
      - Reason
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit.
-       ``mtc_near_arb`` was placed and clock-tree synthesized on a 186 um die
-       sized for its 6,192 port bits and stopped in the timing repair after
-       global routing (see the failing timing paths). No unit has been
-       routed to the end, so there is no router DRC figure and no slack
+       ``mtc_near_arb`` (on a 186 um die sized for its 6,192 port bits) and
+       ``mtc_ctrl`` were placed and clock-tree synthesized and both stopped in
+       global routing, ``mtc_near_arb`` in a timing repair that made no
+       progress (see the failing timing paths) and ``mtc_ctrl`` because its
+       routing could not finish in the time left on a shared machine. After
+       CTS ``mtc_ctrl`` met setup by 134 ps at WC and hold at BC. No unit has
+       been routed to the end, so there is no router DRC figure and no slack
        after routing. ``mtc_migrate``, ``mtc_alloc``, ``mtc_comp``,
        ``mtc_decomp``, ``mtc_host`` and ``mtc_meta`` have not been laid out,
        because each needs more than an hour to route on the build machine,
@@ -332,8 +335,12 @@ Not run
        (still in mapping after an hour, also with its flags in a register
        file) and ``mtc_host`` did not finish either.
    * - Gate-level simulation (``make gates``)
-     - The host test on the netlist of the whole block has not been run,
-       because no such netlist exists yet. The reset check passed on the unit
+     - A hierarchical synthesis of the whole block gave a netlist of 870,525
+       cells. Icarus took about 17 minutes to compile and load it. With the
+       reset pin held at X its control outputs were unknown in every cycle,
+       as they must be. The host test on it had reported no failure but had
+       not reached the end of the cold start after 35 minutes, so the
+       whole-block gate-level test has not passed yet. The reset check passed on the unit
        netlists of ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and
        ``mtc_alloc`` (``make gates MTC_UNIT=...``), and failed on each with
        the reset pin held at X, as it must.

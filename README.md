@@ -188,7 +188,8 @@ requirement. The unit bench shows that a unit leaves reset cleanly.
 | `mtc_ctrl` (from `make pnr MTC_UNIT=mtc_ctrl`) | reset check, 6 control terms | passed, and the X-reset run failed as it must |
 | `mtc_migrate` (from `make synth MTC_UNIT=mtc_migrate`) | reset check, 29 control terms | passed, and the X-reset run failed as it must |
 | `mtc_alloc` (from `make synth MTC_UNIT=mtc_alloc`) | reset check, 13 control terms | passed, and the X-reset run failed as it must |
-| `mtc_top` | host test | not run, no netlist of the whole block exists yet |
+| `mtc_top` (hierarchical `make synth`, 870,525 cells) | X-reset run | control outputs unknown in 12 of 12 cycles, as they must be |
+| `mtc_top` (same netlist) | host test | started, no failure reported, had not reached the end of the cold start after 35 minutes on a loaded machine |
 
 `make pnr` runs the whole stock flow and then reports setup and hold slack of
 the routed design at both corners, router DRC violations, unrouted nets and
@@ -224,11 +225,18 @@ therefore not been laid out.
 | Unit | Cells | Die (um) | Last step | Worst setup, WC (ps) | Worst hold, BC (ps) | Router DRC | Every net routed |
 |---|---|---|---|---|---|---|---|
 | `mtc_near_arb` | 7,233 | 186 x 186 | global routing, stopped | -345 after CTS | +0.3 after CTS | not reached | not reached |
+| `mtc_ctrl` | 36,003 | 112 x 112 | global routing, stopped | +134 after CTS | 0.0 after CTS | not reached | not reached |
 
-The figures are from `make pnr MTC_UNIT=...`. The `mtc_near_arb` run was
-stopped in the timing repair after global routing, which had iterated for
-25 minutes (1,500 passes) without getting past -376 ps, to free the machine
-for `mtc_ctrl`. Its failing paths run from a source's request valid
+The figures are from `make pnr MTC_UNIT=...`. No unit was routed to the
+end. The `mtc_near_arb` run was stopped in the timing repair after global
+routing, which had iterated for 25 minutes (1,500 passes) without getting
+past -376 ps, to free the machine for `mtc_ctrl`. The `mtc_ctrl` run reached
+global routing after 50 minutes and was still in its pin access 30 minutes
+later, on a machine shared with other builds, so it was stopped as it could
+not finish in the time left. It met setup and hold after CTS at 40%
+utilization.
+
+The `mtc_near_arb` failing paths run from a source's request valid
 (`src_req_i`) through the round-robin pick and the request multiplexer to
 `near_req_o`. They take 795 ps from input to output after CTS against the
 450 ps that the two port budgets leave, and were at -29 ps before placement.
