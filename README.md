@@ -177,9 +177,9 @@ VALID is high. With `MTC_UNIT=mtc_ctrl` (for example) the target runs one
 unit netlist instead. `dv/tb/gates/unit_bench.py` then writes a bench from
 the unit's RTL ports that holds every input at zero and checks every output
 that is not a struct, and every `valid` or `ready` field of a struct output,
-through 8 cycles of reset and 16 after it. Either bench is run a second time with the reset
-pin held at X, and that run must report unknown control outputs, which shows
-that the check reads the netlist. Only the whole-block test counts for the
+through 8 cycles of reset and 16 after it. Either bench is run a second
+time with the reset pin held at X, and that run must report unknown control
+outputs, which shows that the check reads the netlist. Only the whole-block test counts for the
 requirement. The unit bench shows that a unit leaves reset cleanly.
 
 | Netlist | Test | Result |
@@ -216,11 +216,11 @@ Reduced-size layouts of the large units were considered and not built. Their
 size comes mostly from the 512-bit line datapaths and the per-cycle rates
 that the requirements set (16 bytes a cycle in the decoder, 8 in the
 compressor with its 16-bank hash table), which no package constant scales
-without changing the design. Scaling the tracker and cache
-counts would shrink `mtc_host` and `mtc_meta`, but even a reduced unit of
-40,000 cells needs well over an hour to route on this machine. The units
-`mtc_alloc`, `mtc_comp`, `mtc_decomp`, `mtc_host` and `mtc_meta` have
-therefore not been laid out.
+without changing the design. Scaling the tracker and cache counts would
+shrink `mtc_host` and `mtc_meta`, but even a reduced unit of 40,000 cells
+needs well over an hour to route on this machine. The units `mtc_migrate`,
+`mtc_alloc`, `mtc_comp`, `mtc_decomp`, `mtc_host` and `mtc_meta` have not
+been laid out.
 
 | Unit | Cells | Die (um) | Last step | Worst setup, WC (ps) | Worst hold, BC (ps) | Router DRC | Every net routed |
 |---|---|---|---|---|---|---|---|
