@@ -339,8 +339,8 @@ Not run
        cells. Icarus took about 17 minutes to compile and load it. With the
        reset pin held at X its control outputs were unknown in every cycle,
        as they must be. The host test on it had reported no failure but had
-       not reached the end of the cold start after 35 minutes, so the
-       whole-block gate-level test has not passed yet. The reset check
+       not reached the end of the cold start after 50 minutes and was
+       stopped, so the whole-block gate-level test has not passed yet. The reset check
        passed on the unit netlists of ``mtc_near_arb``, ``mtc_ctrl``,
        ``mtc_migrate`` and ``mtc_alloc`` (``make gates MTC_UNIT=...``), and
        failed on each with the reset pin held at X, as it must.

@@ -189,7 +189,7 @@ requirement. The unit bench shows that a unit leaves reset cleanly.
 | `mtc_migrate` (from `make synth MTC_UNIT=mtc_migrate`) | reset check, 29 control terms | passed, and the X-reset run failed as it must |
 | `mtc_alloc` (from `make synth MTC_UNIT=mtc_alloc`) | reset check, 13 control terms | passed, and the X-reset run failed as it must |
 | `mtc_top` (hierarchical `make synth`, 870,525 cells) | X-reset run | control outputs unknown in 12 of 12 cycles, as they must be |
-| `mtc_top` (same netlist) | host test | started, no failure reported, had not reached the end of the cold start after 35 minutes on a loaded machine |
+| `mtc_top` (same netlist) | host test | started, no failure reported, had not reached the end of the cold start after 50 minutes on a loaded machine and was stopped |
 
 `make pnr` runs the whole stock flow and then reports setup and hold slack of
 the routed design at both corners, router DRC violations, unrouted nets and
