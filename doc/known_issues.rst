@@ -107,9 +107,15 @@ decoder has no failing path (see decoder timing in the open weaknesses).
        from registered port requests would take the load off the grant. It
        has not been built.
    * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
-       ``src_rsp_o``, -20 ps
+       ``src_rsp_o``, -20 ps. After CTS in ``make pnr
+       MTC_UNIT=mtc_near_arb``, -345 ps from a source's request valid
+       (``src_req_i[2680]``) to ``near_req_o[308]``, 706 failing endpoints
      - The arbiter selects the request combinationally from its inputs to
-       the near-tier port, so the path is input to output.
+       the near-tier port, so the path is input to output. In the layout it
+       takes 795 ps against the 450 ps the port budgets leave, part of it in
+       wires to pins spread over a 186 um die. The timing repair cannot fix
+       it. A register stage on the request side, or a grant registered one
+       cycle ahead, is needed in the RTL.
    * - ``mtc_host``, ``cfg_i`` to ``meta_req_o``, -1,050 ps, and the staged
        write page to ``meta_req_o``, -147 ps
      - Whether a fresh lookup goes out is decided in the allocation cycle,
@@ -360,11 +366,17 @@ Not run
      - Reason
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit.
-       Only ``make pnr MTC_UNIT=mtc_near_arb`` was started. It stopped at pin
-       placement, because the unit's 6,192 port bits need a die perimeter of
-       594 um and 40% utilization gives 168 um. Its input-to-output path also
-       fails setup before placement. No unit has been routed, so there is no
-       setup, hold or DRC figure after layout.
+       ``mtc_near_arb`` (on a 186 um die sized for its 6,192 port bits) and
+       ``mtc_ctrl`` were placed and clock-tree synthesized and both stopped in
+       global routing, ``mtc_near_arb`` in a timing repair that made no
+       progress (see the failing timing paths) and ``mtc_ctrl`` because its
+       routing could not finish in the time left on a shared machine. After
+       CTS ``mtc_ctrl`` met setup by 134 ps at WC and hold at BC. No unit has
+       been routed to the end, so there is no router DRC figure and no slack
+       after routing. ``mtc_migrate``, ``mtc_alloc``, ``mtc_comp``,
+       ``mtc_decomp``, ``mtc_host`` and ``mtc_meta`` have not been laid out,
+       because each needs more than an hour to route on the build machine,
+       and no reduced-size build has been made.
    * - ``make synth`` on ``mtc_top``
      - A run on the design as it stood before the changes listed here
        (785,286 gates going into mapping) was stopped by a three-hour limit
@@ -378,4 +390,12 @@ Not run
        check in the executor, the window compare of the parser's fetch), so
        the table needs their new line numbers before the next run.
    * - Gate-level simulation (``make gates``)
-     - Not run, because no netlist of the whole block exists.
+     - A hierarchical synthesis of the whole block gave a netlist of 870,525
+       cells. Icarus took about 17 minutes to compile and load it. With the
+       reset pin held at X its control outputs were unknown in every cycle,
+       as they must be. The host test on it had reported no failure but had
+       not reached the end of the cold start after 50 minutes and was
+       stopped, so the whole-block gate-level test has not passed yet. The reset check
+       passed on the unit netlists of ``mtc_near_arb``, ``mtc_ctrl``,
+       ``mtc_migrate`` and ``mtc_alloc`` (``make gates MTC_UNIT=...``), and
+       failed on each with the reset pin held at X, as it must.
