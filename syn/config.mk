@@ -15,6 +15,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Each module above the platform's keep size is mapped on its own. Flat, the
+# whole block hands ABC one netlist of 785,000 gates, which its speed script
+# had not mapped after three hours.
+export SYNTH_HIERARCHICAL = 1
+
 MTC_MACROS = fakeregfile_64x64 fakeregfile_128x64 fakeram7_64x256 fakeram7_128x64 \
   fakeram7_256x256 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach macro,$(MTC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
