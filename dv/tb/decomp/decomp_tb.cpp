@@ -1498,6 +1498,197 @@ int run_worst(uint64_t seed) {
   return failed || !in_bound;
 }
 
+// Streams aimed at the planner's four-sequence beats
+std::vector<Directed> planner_cases(SplitMix64& rng) {
+  std::vector<Directed> cases;
+  auto add = [&](const std::string& name, const std::vector<Sequence>& sequences, std::set<uint32_t> codes) {
+    Directed d;
+    d.name = name;
+    d.stream = encode_sequences(sequences);
+    d.codes = std::move(codes);
+    cases.push_back(std::move(d));
+  };
+  auto literals = [&](int count) {
+    Sequence sequence;
+    sequence.literals = random_bytes(rng, count);
+    return sequence;
+  };
+  auto match = [&](int literal_count, int offset, int length) {
+    Sequence sequence = literals(literal_count);
+    sequence.offset = uint32_t(offset);
+    sequence.match = uint32_t(length);
+    return sequence;
+  };
+  auto close = [&](std::vector<Sequence>& sequences, int op) { sequences.push_back(literals(kPageBytes - op)); };
+
+  // Groups of four matches, each copying from the ones before it in the beat
+  const std::vector<std::array<int, 4>> chains = {
+      {4, 4, 4, 4}, {4, 8, 12, 16}, {3, 7, 11, 15}, {1, 5, 9, 13}, {2, 6, 3, 1}, {5, 9, 14, 2}};
+  for (size_t variant = 0; variant < chains.size(); ++variant) {
+    std::vector<Sequence> sequences = {match(16, 8, 4)};
+    int op = 20;
+    while (op + 16 <= kPageBytes - 12) {
+      for (int offset : chains[variant]) {
+        sequences.push_back(match(0, offset, 4));
+        op += 4;
+      }
+    }
+    close(sequences, op);
+    std::string offsets;
+    for (int offset : chains[variant]) offsets += (offsets.empty() ? "" : ",") + std::to_string(offset);
+    add("four in-beat matches a beat, offsets " + offsets, sequences, {});
+  }
+
+  // Offsets 1 to 15 from every position of a beat, each match crossing into the next beat
+  for (int offset = 1; offset <= 15; ++offset) {
+    std::vector<Sequence> sequences = {match(16, 8, 4)};
+    int op = 20;
+    int position = 0;
+    while (op + 40 <= kPageBytes - 12) {
+      int literal_count = (position - op % 16 + 16) % 16;
+      int length = 16 - position + 1 + int(rng.below(8));
+      sequences.push_back(match(literal_count, offset, std::max(4, length)));
+      op += literal_count + std::max(4, length);
+      sequences.push_back(match(0, 1 + int(rng.below(15)), 4));
+      op += 4;
+      position = (position + 1) % 16;
+    }
+    close(sequences, op);
+    add("offset " + std::to_string(offset) + " crossing a beat at every position", sequences, {});
+  }
+
+  // A literal run ending mid-beat, then three short matches near and far
+  for (int end = 1; end <= 15; ++end) {
+    std::vector<Sequence> sequences = {match(16, 8, 4)};
+    int op = 20;
+    while (op + 64 <= kPageBytes - 12) {
+      int run = end + int(rng.below(2)) * 16;
+      sequences.push_back(match(run, 1 + int(rng.below(15)), 4));
+      op += run + 4;
+      for (int k = 0; k < 3; ++k) {
+        int offset = k == 1 ? 16 + int(rng.below(uint32_t(op - 16))) : 1 + int(rng.below(15));
+        sequences.push_back(match(0, offset, 4 + int(rng.below(2))));
+        op += int(sequences.back().match);
+      }
+      sequences.push_back(match(0, 16 + int(rng.below(uint32_t(op - 16))), 24));
+      op += 24;
+    }
+    close(sequences, op);
+    add("literal runs of " + std::to_string(end) + " or " + std::to_string(end + 16) + " bytes, three short matches", sequences, {});
+  }
+
+  // Matches reaching back exactly to byte 0, alone and in every slot of a beat
+  for (int slot = 0; slot < 4; ++slot) {
+    std::vector<Sequence> sequences = {match(5, 5, 4)};
+    int op = 9;
+    while (op + 24 <= kPageBytes - 12) {
+      for (int k = 0; k < 4; ++k) {
+        int offset = k == slot ? op : 1 + int(rng.below(uint32_t(std::min(op, 15))));
+        sequences.push_back(match(0, offset, 4));
+        op += 4;
+      }
+      int literal_count = int(rng.below(3));
+      sequences.push_back(match(literal_count, op + literal_count, 4 + int(rng.below(4))));
+      op += literal_count + int(sequences.back().match);
+    }
+    close(sequences, op);
+    add("match back to byte 0 in slot " + std::to_string(slot), sequences, {});
+  }
+
+  // A malformed sequence after a run of four-byte matches, at every slot of a beat
+  for (int fault = 0; fault < 3; ++fault) {
+    for (int shift = 0; shift < 8; ++shift) {
+      std::vector<Sequence> sequences = {match(16, 8, 4)};
+      int op = 20;
+      for (int k = 0; k < 64 + shift; ++k) {
+        sequences.push_back(match(0, 1 + int(rng.below(15)), 4));
+        op += 4;
+      }
+      std::set<uint32_t> codes;
+      if (fault == 0) {
+        sequences.push_back(match(0, 0, 4));
+        codes = {ErrFmtZeroOffset};
+      } else if (fault == 1) {
+        sequences.push_back(match(0, op + 1, 4));
+        codes = {ErrFmtOffsetRange};
+      } else {
+        sequences.push_back(match(0, 4, kPageBytes));
+        codes = {ErrFmtMatchOver};
+      }
+      for (int k = 0; k < 6; ++k) sequences.push_back(match(0, 1 + int(rng.below(15)), 4));
+      sequences.push_back(literals(8));
+      static const char* const names[] = {"zero offset", "offset before byte 0", "match past 4,096"};
+      add(std::string(names[fault]) + " after " + std::to_string(64 + shift) + " four-byte matches", sequences,
+          codes);
+    }
+  }
+
+  // The last literals inside a merged beat, and a late match in one
+  for (int lead = 0; lead < 8; ++lead) {
+    std::vector<Sequence> sequences = {match(16, 8, 4)};
+    int op = 20;
+    int last_start = kPageBytes - 12 - lead % 4;
+    int filler = last_start - 8 - op;
+    sequences.push_back(match(filler % 16 + 16, 16, filler - filler % 16 - 16));
+    op += filler;
+    sequences.push_back(match(0, 1 + int(rng.below(15)), 4));
+    sequences.push_back(match(0, 1 + int(rng.below(15)), 4));
+    op += 8;
+    if (lead < 4) {
+      sequences.push_back(match(0, 1 + int(rng.below(15)), 4));
+      op += 4;
+      close(sequences, op);
+      add("last literals after three merged matches, " + std::to_string(kPageBytes - op) + " bytes", sequences, {});
+    } else {
+      int length = kPageBytes - 4 + (lead - 4) - op;
+      sequences.push_back(match(0, 1 + int(rng.below(15)), length));
+      op += length;
+      close(sequences, op);
+      add("merged match leaving " + std::to_string(kPageBytes - op) + " last literals", sequences, {ErrFmtEndRule});
+    }
+  }
+
+  // Every expectation comes from the reference decoder and liblz4, never the design
+  for (Directed& d : cases) {
+    RefDecode ref = ref_decode(d.stream.data(), int(d.stream.size()));
+    bool good = d.codes.empty();
+    if (good ? ref.code != ErrNone : !d.codes.count(ref.code)) {
+      std::printf("bench error: case %s decodes to %s in the reference\n", d.name.c_str(), err_name(ref.code));
+      d.name = "BENCH ERROR " + d.name;
+    } else if (!good) {
+      d.codes = {ref.code};
+    }
+    if (int(d.stream.size()) > kStreamMaxBytes) {
+      std::printf("bench error: case %s is %zu bytes\n", d.name.c_str(), d.stream.size());
+      d.name = "BENCH ERROR " + d.name;
+    }
+  }
+  return cases;
+}
+
+int run_planner(uint64_t seed) {
+  SplitMix64 rng(seed);
+  std::vector<Directed> cases = planner_cases(rng);
+  Bench bench(seed, true);
+  size_t before = bench.failures().size();
+  bool sane = true;
+  for (const Directed& d : cases) {
+    sane = sane && d.name.rfind("BENCH ERROR", 0) != 0;
+    for (bool stressed : {false, true}) {
+      bench.submit(directed_job(d, rng, stressed));
+      bench.drain();
+      const Job& job = bench.finished().back();
+      bool ok = bench.failures().size() == before;
+      before = bench.failures().size();
+      std::printf("%-4s %-70s %s %s, %d lines, %d forwarded, %llu cycles\n", ok ? "ok" : "FAIL",
+                  d.name.substr(0, 70).c_str(), stressed ? "stressed" : "clean   ",
+                  job.done ? err_name(job.done_code) : "no done", job.lines, job.fwd_clean + job.fwd_poisoned,
+                  (unsigned long long)(job.done ? job.done_cycle - job.bound_start() : 0));
+    }
+  }
+  return report(bench, "decomp planner") || !sane;
+}
+
 // One shard of the fuzz run
 Totals fuzz_shard(uint64_t seed, uint64_t first, uint64_t count, const std::vector<Page>& pages,
                   FILE* log, int print_limit, int hex_limit) {
@@ -1706,6 +1897,7 @@ int main(int argc, char** argv) {
   if (mode == "corpus") return run_corpus(seed, pages, levels);
   if (mode == "latency") return run_latency(seed, pages);
   if (mode == "worst") return run_worst(seed);
+  if (mode == "planner") return run_planner(seed);
   if (mode == "fuzz") return run_fuzz(seed, first, count, shards, pages, print_limit, hex_limit);
   std::printf("unknown mode %s\n", mode.c_str());
   return 2;
