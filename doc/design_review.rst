@@ -275,14 +275,86 @@ stalls, so its beat counts are lower bounds.
      - ``top_bw_cap_change`` (new), register writes under traffic,
        ``migrate_unit_s1`` and ``migrate_unit_s2`` (depth clamp)
    * - R3-7
-     - Pending review. The fix of R3-1 was built after this review: the
-       executor plans up to four sequences a beat, the queue's head window
-       holds four entries and pops up to four a cycle while the parser
-       pushes up to three, and the page buffer has a fourth copy for the
-       fourth read port. It has not yet been reviewed in the same way, so
-       no failing case against it has been worked through.
-     - pending
-     - An independent review of the plan loop, of a pop of four entries in
-       the cycle of a three-sequence push, and of the fourth port's reads.
-     - ``top_perf_far_latency_dense``, ``decomp_latency_dense`` (new),
-       ``decomp_directed`` (short and far offsets in turn, new)
+     - The four-sequence planner of R3-1 was worked through after it was
+       built (see R4-1 to R4-6). No failing case was found. Four 4-byte
+       matches that copy from earlier bytes of their own beat, offsets 1 to
+       15 crossing a beat, literal runs ending mid-beat, matches back to
+       byte 0 in every slot, faults after runs of four-byte matches and the
+       last literals inside a merged beat all decode as the reference
+       decoder does, and a fault ends the job with its own code.
+     - none
+     - No change.
+     - ``decomp_planner`` (new), ``top_perf_far_latency_dense``,
+       ``decomp_latency_dense``, ``decomp_directed``
+
+Four-sequence planner, overlapped demotions and dry pages
+---------------------------------------------------------
+
+The planner that merges up to four sequences a beat, the second demotion
+that packs into the compressor's free output half, and the sweep's table of
+dry pages were reviewed in the same way after they were built. Each case
+below was written as a test and run. The expected bytes and error codes of
+the decoder cases come from the bench's reference decoder, and the top-level
+cases are checked against the bench's page model.
+
+We recomputed the decoder budget for the densest legal streams. Every
+sequence yields at least four bytes, so four merged sequences fill a
+16-byte beat and no page needs more than 256 beats from the planner. The
+parser pushes at most three sequences a cycle, and a page of 1,021
+zero-literal four-byte matches (3,076 stream bytes, 97 far beats) therefore
+needs at least 341 cycles. The decoder bench measured 356 cycles from the
+first beat to done for these streams (``decomp_worst``). With 210 cycles
+allowed outside the decoder for a metadata miss, the far AR and the last
+frame write's B, the worst stream ends at 566 cycles, well inside the
+1,200-cycle bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - Four zero-literal four-byte matches a beat, each copying from bytes
+       the earlier ones of the same beat produced (offsets 4, 8, 12 and 16,
+       or 3, 7, 11 and 15, or 1, 5, 9 and 13, among others). The case holds
+       and the test passes.
+     - none
+     - No change.
+     - ``decomp_planner``
+   * - R4-2
+     - Matches at every offset from 1 to 15, started at every position of a
+       beat and crossing into the next one, and literal runs of 1 to 31
+       bytes ending mid-beat followed by three short matches, one of them
+       far. The case holds and the test passes.
+     - none
+     - No change.
+     - ``decomp_planner``
+   * - R4-3
+     - A match reaching back exactly to byte 0 as the first, second, third
+       or fourth sequence of a beat, from every distance up to the end of
+       the page. The case holds and the test passes. An offset one byte
+       further ends the job with ``ErrFmtOffsetRange``.
+     - none
+     - No change.
+     - ``decomp_planner``
+   * - R4-4
+     - A zero offset, an offset before byte 0 or a match past 4,096 bytes
+       after 64 to 71 four-byte matches, so that the fault falls in each
+       slot of a merged beat. Every job ends with the reference decoder's
+       code, and no line past the fault is written or forwarded unpoisoned.
+       The case holds and the test passes.
+     - none
+     - No change.
+     - ``decomp_planner``
+   * - R4-5
+     - The last literals (8 to 11 bytes) start right after three merged
+       four-byte matches, and a merged match leaves only 1 to 4 last
+       literals. The first decodes to 4,096 bytes and the second ends with
+       ``ErrFmtEndRule``. The case holds and the test passes.
+     - none
+     - No change.
+     - ``decomp_planner``
