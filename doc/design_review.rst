@@ -358,3 +358,58 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
      - none
      - No change.
      - ``decomp_planner``
+   * - R4-6
+     - A host write reaches the second demotion's page while the first
+       demotion's stream waits for far AWREADY (held low for 3,000 cycles),
+       once right after the second frame read and once 700 cycles later,
+       when the second result is packed and waiting. Nothing commits while
+       AWREADY is low, the second demotion ends at ``ABORT`` once it moves
+       up, the first commits FAR, and every line reads back with the
+       written data. The case holds and the tests pass.
+     - none
+     - No change.
+     - ``top_review3_second_write``, ``top_review3_second_write_late``
+   * - R4-7
+     - A near SLVERR on line 20 of the second demotion's frame read while
+       the first stream waits for far AWREADY. The second demotion reports
+       ``NEAR_SLVERR`` about 220 cycles after its frame read, with AWREADY
+       still low, the first commits once AWREADY returns, and later
+       demotions run on the flushed compressor. The case holds and the test
+       passes.
+     - none
+     - No change.
+     - ``top_review3_second_slverr``
+   * - R4-8
+     - A reset 300 cycles after the second demotion's frame read, with far
+       AWREADY low and both output halves in use. The block comes back
+       disabled, and after a fresh start all eight pages are demoted and
+       read back. The case holds and the test passes.
+     - none
+     - No change.
+     - ``top_review3_handover_reset``
+   * - R4-9
+     - ``JOB_TIMEOUT`` is 1,500 and far AWREADY stays low for 6,000 cycles
+       from the first demotion's frame read. The second demotion ends at
+       its own watchdog (``JOB_TIMEOUT`` logged 1,549 cycles after its frame
+       read), but the first, whose far AW is waiting, reports nothing while
+       AWREADY is low. The migration engine's ``JobEndsWithinBound``
+       assertion fires 5,595 cycles after the first frame read, and with
+       ``JOB_TIMEOUT`` at its reset value 4,096 it fires after 8,191 cycles.
+       The first demotion keeps its lock and the compressor until the far
+       port takes its AW.
+     - minor
+     - None yet. A demotion past its watchdog while its far AW waits should
+       end with ``JOB_TIMEOUT`` and leave the slot to be retired when the
+       burst completes. The test stays in the suite as a known failure.
+     - ``top_review3_second_watchdog`` (known)
+   * - R4-10
+     - Twenty class-1 pages are dry while the class has two slots. Sixteen
+       are compressed once and entered in the table, the four left out are
+       compressed again on every turn of the hand, and no page is lost.
+       A dry page rewritten by the host so that it packs to class 3 is
+       demoted FAR in class 3. After the sweep is stopped and restarted,
+       all 19 remaining dry pages are compressed again. The case holds and
+       the test passes.
+     - none
+     - No change.
+     - ``top_review3_dry_overflow``

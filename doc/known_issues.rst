@@ -50,6 +50,11 @@ Failing tests
        random bytes before a repeating tail take up to 689 cycles against the
        bound of 568. Every corpus page meets the bound (``make test``,
        ``comp_ratio``: worst 564 cycles alone, 562 back to back).
+   * - ``top_review3_second_watchdog``
+     - A demotion whose far AW waits for AWREADY does not end at its
+       watchdog, so the migration engine's ``JobEndsWithinBound`` assertion
+       fires ``JOB_TIMEOUT`` plus 4,095 cycles after its frame read when far
+       AWREADY stays low that long.
 
 Failing timing paths
 --------------------
