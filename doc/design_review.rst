@@ -372,7 +372,7 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
    * - R4-7
      - A near SLVERR on line 20 of the second demotion's frame read while
        the first stream waits for far AWREADY. The second demotion reports
-       ``NEAR_SLVERR`` about 220 cycles after its frame read, with AWREADY
+       ``NEAR_SLVERR`` 839 cycles after the first frame read, with AWREADY
        still low, the first commits once AWREADY returns, and later
        demotions run on the flushed compressor. The case holds and the test
        passes.
@@ -391,7 +391,8 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
      - ``JOB_TIMEOUT`` is 1,500 and far AWREADY stays low for 6,000 cycles
        from the first demotion's frame read. The second demotion ends at
        its own watchdog (``JOB_TIMEOUT`` logged 1,549 cycles after its frame
-       read), but the first, whose far AW is waiting, reports nothing while
+       read, seen with AWREADY low for 4,000 cycles), but the first, whose
+       far AW is waiting, reports nothing while
        AWREADY is low. The migration engine's ``JobEndsWithinBound``
        assertion fires 5,595 cycles after the first frame read, and with
        ``JOB_TIMEOUT`` at its reset value 4,096 it fires after 8,191 cycles.
@@ -413,3 +414,19 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
      - none
      - No change.
      - ``top_review3_dry_overflow``
+   * - R4-11
+     - Three class-1 pages share the class's two slots, so one page is dry.
+       In each round the host reads the dry page, and once the sweep
+       compresses it again one of the FAR pages is promoted and then kept
+       hot, at a delay that closes in on the dry page's empty answer. Rounds
+       0 to 2 pass, two of them with the free arriving after the empty
+       answer. In round 3 the dry page (page 2, promoted in round 2) is read
+       by the host and the sweep clears its referenced flag, but no frame
+       read follows in 40,000 cycles, so the page is never compressed
+       again. It should leave the table when the sweep finds it referenced
+       and be compressed on the next turn.
+     - minor
+     - None yet. The page stays NEAR with its data, but the sweep skips it
+       until a class-1 slot is freed or the sweep is stopped. The test
+       stays in the suite as a known failure.
+     - ``top_review3_dry_free_race`` (known)

@@ -55,6 +55,11 @@ Failing tests
        watchdog, so the migration engine's ``JobEndsWithinBound`` assertion
        fires ``JOB_TIMEOUT`` plus 4,095 cycles after its frame read when far
        AWREADY stays low that long.
+   * - ``top_review3_dry_free_race``
+     - In round 3 a dry class-1 page that the host has read, and whose
+       referenced flag the sweep has cleared, is not compressed again in
+       40,000 cycles, although a referenced page should leave the dry page
+       table.
 
 Failing timing paths
 --------------------

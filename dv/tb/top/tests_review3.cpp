@@ -409,9 +409,12 @@ TOP_TEST(review3_dry_free_race) {
 
   // Each round promotes a FAR page so that its free meets the dry page's empty answer. The
   // promoted page is kept hot, so only the dry page can take the freed slot.
-  const unsigned rounds = unsigned(bench.args.num("rounds", 12));
+  // The delay after the dry page's frame read moves by halving steps towards the point where
+  // the free just misses the answer, which is where a lost table update would show.
+  const unsigned rounds = unsigned(bench.args.num("rounds", 20));
   const uint64_t limit = bench.args.num("refill_limit", 40000);
   int64_t delay = int64_t(bench.args.num("first_delay", 150));
+  int64_t step = 128;
   unsigned refilled = 0;
   std::string text;
   for (unsigned round = 0; round < rounds; round++) {
@@ -423,14 +426,29 @@ TOP_TEST(review3_dry_free_race) {
              round, far_pages.size(), near_pages.size());
     if (far_pages.size() != 2 || near_pages.size() != 1) break;
     uint64_t dry = near_pages[0];
+    reads.page_of_frame[table.entries.at(dry).frame] = dry;
 
     // A read takes the dry page out of the table, and the hand compresses it again a turn later
     bench.host.push(line_read(uint8_t(dry & 15), dry, 0, 1));
     bench.drain();
     unsigned seen = reads.count[dry];
+    tb_note("review3_dry_free_race: round %u dry page %llu (frame %u, referenced %d)", round, (unsigned long long)dry,
+            table.entries.at(dry).frame, int(table.entries.at(dry).referenced));
     uint32_t empty = read_counter(bench, MTC_CNT_EMPTY_RING);
     uint32_t demotions = read_counter(bench, MTC_CNT_DEMOTION);
-    bench.run_until([&] { return reads.count[dry] > seen; }, limit, "the dry page's next compression");
+    size_t reads_before = reads.order.size();
+    uint64_t wait_start = bench.cycle;
+    while (reads.count[dry] == seen && bench.cycle - wait_start < limit) bench.run(100);
+    if (reads.count[dry] == seen) {
+      TableView now = table_after_flush(bench);
+      auto counters = bench.read_counters();
+      TB_CHECK(false, "round %u: dry page %llu (%s, referenced %d) was not compressed in %llu cycles after a host "
+               "read, %zu frame reads of other pages, DEMOTION %u EMPTY_RING %u PROMOTION %u",
+               round, (unsigned long long)dry, state_name(now.entries.at(dry).state),
+               int(now.entries.at(dry).referenced), (unsigned long long)limit, reads.order.size() - reads_before,
+               counters[MTC_CNT_DEMOTION], counters[MTC_CNT_EMPTY_RING], counters[MTC_CNT_PROMOTION]);
+      break;
+    }
     uint64_t compress_start = bench.cycle;
     bench.run(uint64_t(std::max<int64_t>(0, delay)));
     uint64_t promoted = far_pages[bench.rng.below(2)];
@@ -449,16 +467,20 @@ TOP_TEST(review3_dry_free_race) {
     }
     bool done = read_counter(bench, MTC_CNT_DEMOTION) > demotions;
     refilled += done;
+    tb_note("review3_dry_free_race: round %u promoted page %llu after %lld cycles, %s", round,
+            (unsigned long long)promoted, (long long)delay, empty_cycle ? "empty answer first" : "slot taken directly");
     long long gap = empty_cycle && promotion->done ? (long long)empty_cycle - (long long)promotion->done_cycle : 0;
-    text += " [delay " + std::to_string(delay) + " gap " + std::to_string(gap) + (done ? " ok" : " stuck") + "]";
+    text += " [delay " + std::to_string(delay) + (empty_cycle ? " empty, gap " + std::to_string(gap) : " direct") +
+            (done ? "]" : " stuck]");
     TB_CHECK(done, "round %u: dry page %llu compressed %llu cycles before page %llu was promoted, the freed "
              "class-1 slot stayed unused for %llu cycles",
              round, (unsigned long long)dry, (unsigned long long)(start - compress_start),
              (unsigned long long)promoted, (unsigned long long)limit);
     if (!done) break;
 
-    // Steer the next promotion's return onto the empty answer, with a few cycles of spread
-    if (empty_cycle && promotion->done) delay += gap + int64_t(bench.rng.below(9)) - 4;
+    // Close in on the delay at which the free just misses the empty answer
+    delay += empty_cycle ? -step : step;
+    step = std::max<int64_t>(1, step / 2);
   }
   tb_note("review3_dry_free_race: %u of %u freed class-1 slots taken by the dry page; empty answer minus "
           "promotion return per round:%s",
