@@ -276,7 +276,7 @@ stalls, so its beat counts are lower bounds.
        ``migrate_unit_s1`` and ``migrate_unit_s2`` (depth clamp)
    * - R3-7
      - The four-sequence planner of R3-1 was worked through after it was
-       built (see R4-1 to R4-6). No failing case was found. Four 4-byte
+       built (see R4-1 to R4-5). No failing case was found. Four 4-byte
        matches that copy from earlier bytes of their own beat, offsets 1 to
        15 crossing a beat, literal runs ending mid-beat, matches back to
        byte 0 in every slot, faults after runs of four-byte matches and the
@@ -404,17 +404,25 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        burst completes. The test stays in the suite as a known failure.
      - ``top_review3_second_watchdog`` (known)
    * - R4-10
-     - Twenty class-1 pages are dry while the class has two slots. Sixteen
-       are compressed once and entered in the table, the four left out are
-       compressed again on every turn of the hand, and no page is lost.
-       A dry page rewritten by the host so that it packs to class 3 is
-       demoted FAR in class 3. After the sweep is stopped and restarted,
-       all 19 remaining dry pages are compressed again. The case holds and
+     - Twenty class-1 pages are dry while the class has two slots (pages 2
+       to 21, after pages 0 and 1 took the slots). Pages 2 to 17 are
+       compressed once and entered, as expected, and pages 18 to 20 are
+       compressed again on every turn of the hand. Page 21, the last one
+       compressed in the first turn, is also never compressed again over
+       about 26,000 cycles, so 17 pages are passed over by a table of 16
+       entries. No data is lost.
+     - minor
+     - None yet. The test stays in the suite as a known failure.
+     - ``top_review3_dry_overflow`` (known)
+   * - R4-11
+     - A dry page rewritten by the host so that it packs to class 3 is
+       demoted FAR in class 3, and after the sweep is stopped and restarted
+       all 19 remaining dry pages are compressed again. These cases hold and
        the test passes.
      - none
      - No change.
-     - ``top_review3_dry_overflow``
-   * - R4-11
+     - ``top_review3_dry_rewrite_restart``
+   * - R4-12
      - Three class-1 pages share the class's two slots, so one page is dry.
        In each round the host reads the dry page, and once the sweep
        compresses it again one of the FAR pages is promoted and then kept

@@ -55,6 +55,10 @@ Failing tests
        watchdog, so the migration engine's ``JobEndsWithinBound`` assertion
        fires ``JOB_TIMEOUT`` plus 4,095 cycles after its frame read when far
        AWREADY stays low that long.
+   * - ``top_review3_dry_overflow``
+     - With 20 dry class-1 pages, 17 of them are compressed once and then
+       passed over by the sweep, one more than the dry page table's 16
+       entries, and only three are tried again on every turn.
    * - ``top_review3_dry_free_race``
      - In round 3 a dry class-1 page that the host has read, and whose
        referenced flag the sweep has cleared, is not compressed again in

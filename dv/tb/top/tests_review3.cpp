@@ -344,6 +344,14 @@ TOP_TEST(review3_dry_overflow) {
   TB_CHECK(once >= 16, "only %u dry pages were compressed exactly once, the table holds 16", once);
   TB_CHECK(again >= 1 && again <= dry.size() - 16, "%u dry pages were compressed more than once, %zu left out",
            again, dry.size() - 16);
+  std::string once_pages;
+  for (uint64_t page : dry)
+    if (reads.count[page] == 1) once_pages += " " + std::to_string(page);
+  tb_note("review3_dry_overflow: pages compressed once:%s", once_pages.c_str());
+  if (bench.args.num("exact_count", 1))
+    TB_CHECK(once == 16 && again == dry.size() - 16, "%u dry pages were compressed once and %u on every turn, but "
+             "the table holds 16 and %zu pages are left out",
+             once, again, dry.size() - 16);
 
   // A dry page rewritten by the host packs to class 3 now
   uint64_t rewritten = 0;
