@@ -390,14 +390,12 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
    * - R4-9
      - ``JOB_TIMEOUT`` is 1,500 and far AWREADY stays low for 6,000 cycles
        from the first demotion's frame read. The second demotion ends at
-       its own watchdog (``JOB_TIMEOUT`` logged 1,549 cycles after its frame
-       read, seen with AWREADY low for 4,000 cycles), but the first, whose
-       far AW is waiting, reports nothing while
+       its own watchdog, with ``JOB_TIMEOUT`` logged 1,549 cycles after its
+       frame read (seen in a run of the same test with ``+stall=4000``).
+       The first demotion, whose far AW is waiting, reports nothing while
        AWREADY is low. The migration engine's ``JobEndsWithinBound``
        assertion fires 5,595 cycles after the first frame read, and with
-       ``JOB_TIMEOUT`` at its reset value 4,096 it fires after 8,191 cycles.
-       The first demotion keeps its lock and the compressor until the far
-       port takes its AW.
+       ``+timeout=4096`` (the reset value) it fires after 8,191 cycles.
      - minor
      - None yet. A demotion past its watchdog while its far AW waits should
        end with ``JOB_TIMEOUT`` and leave the slot to be retired when the
@@ -407,10 +405,9 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
      - Twenty class-1 pages are dry while the class has two slots (pages 2
        to 21, after pages 0 and 1 took the slots). Pages 2 to 17 are
        compressed once and entered, as expected, and pages 18 to 20 are
-       compressed again on every turn of the hand. Page 21, the last one
-       compressed in the first turn, is also never compressed again over
-       about 26,000 cycles, so 17 pages are passed over by a table of 16
-       entries. No data is lost.
+       compressed again on every turn of the hand. Page 21 is also never
+       compressed again in the rest of the 40,000-cycle phase, so 17 pages
+       are passed over by a table of 16 entries. No data is lost.
      - minor
      - None yet. The test stays in the suite as a known failure.
      - ``top_review3_dry_overflow`` (known)
@@ -434,7 +431,6 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        again. It should leave the table when the sweep finds it referenced
        and be compressed on the next turn.
      - minor
-     - None yet. The page stays NEAR with its data, but the sweep skips it
-       until a class-1 slot is freed or the sweep is stopped. The test
-       stays in the suite as a known failure.
+     - None yet. The page stays NEAR with its data. The test stays in the
+       suite as a known failure.
      - ``top_review3_dry_free_race`` (known)
