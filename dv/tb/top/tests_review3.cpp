@@ -436,15 +436,16 @@ TOP_TEST(review3_dry_free_race) {
     uint64_t dry = near_pages[0];
     reads.page_of_frame[table.entries.at(dry).frame] = dry;
 
-    // A read takes the dry page out of the table, and the hand compresses it again a turn later
+    // A read takes the dry page out of the table, and the hand compresses it again a turn later.
+    // A page that left the table already may be compressed before the read ends, so we count from here.
+    unsigned seen = reads.count[dry];
+    size_t reads_before = reads.order.size();
     bench.host.push(line_read(uint8_t(dry & 15), dry, 0, 1));
     bench.drain();
-    unsigned seen = reads.count[dry];
     tb_note("review3_dry_free_race: round %u dry page %llu (frame %u, referenced %d)", round, (unsigned long long)dry,
             table.entries.at(dry).frame, int(table.entries.at(dry).referenced));
     uint32_t empty = read_counter(bench, MTC_CNT_EMPTY_RING);
     uint32_t demotions = read_counter(bench, MTC_CNT_DEMOTION);
-    size_t reads_before = reads.order.size();
     uint64_t wait_start = bench.cycle;
     while (reads.count[dry] == seen && bench.cycle - wait_start < limit) bench.run(100);
     if (reads.count[dry] == seen) {
