@@ -428,9 +428,11 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        answer. In round 3 the dry page (page 2, promoted in round 2) is read
        by the host and the sweep clears its referenced flag, but no frame
        read of any page follows in 40,000 cycles, so the page is never
-       compressed again. Seed 2 stops the same way in round 4. The page
-       should leave the table when the sweep finds it referenced and be
-       compressed on the next turn.
+       compressed again. Seed 2 stops the same way in round 4. Once the
+       sweep is stopped and restarted, which empties the table, the page is
+       compressed at once, so it was held by a table entry. The page should
+       leave the table when the sweep finds it referenced and be compressed
+       on the next turn.
      - minor
      - None yet. The page stays NEAR with its data. The test stays in the
        suite as a known failure.

@@ -449,12 +449,24 @@ TOP_TEST(review3_dry_free_race) {
     uint64_t wait_start = bench.cycle;
     while (reads.count[dry] == seen && bench.cycle - wait_start < limit) bench.run(100);
     if (reads.count[dry] == seen) {
+      size_t frame_reads = reads.order.size() - reads_before;
       TableView now = table_after_flush(bench);
       auto counters = bench.read_counters();
+      for (uint64_t page = 0; page < small_pages; page++)
+        tb_note("review3_dry_free_race: page %llu is %s, referenced %d", (unsigned long long)page,
+                state_name(now.entries.at(page).state), int(now.entries.at(page).referenced));
+
+      // Stopping the sweep empties the table, which tells a table entry from a stalled hand
+      unsigned before_restart = reads.count[dry];
+      quiesce(bench);
+      bench.enable(true, true);
+      bench.run(limit);
+      tb_note("review3_dry_free_race: after the sweep was stopped and restarted, page %llu was compressed %u times",
+              (unsigned long long)dry, reads.count[dry] - before_restart);
       TB_CHECK(false, "round %u: dry page %llu (%s, referenced %d) was not compressed in %llu cycles after a host "
-               "read, %zu frame reads of other pages, DEMOTION %u EMPTY_RING %u PROMOTION %u",
+               "read, %zu frame reads of any page, DEMOTION %u EMPTY_RING %u PROMOTION %u",
                round, (unsigned long long)dry, state_name(now.entries.at(dry).state),
-               int(now.entries.at(dry).referenced), (unsigned long long)limit, reads.order.size() - reads_before,
+               int(now.entries.at(dry).referenced), (unsigned long long)limit, frame_reads,
                counters[MTC_CNT_DEMOTION], counters[MTC_CNT_EMPTY_RING], counters[MTC_CNT_PROMOTION]);
       break;
     }
