@@ -430,7 +430,7 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        read of any page follows in 40,000 cycles, so the page is never
        compressed again. Seed 2 stops the same way in round 4. Once the
        sweep is stopped and restarted, which empties the table, the page is
-       compressed at once, so it was held by a table entry. The page should
+       compressed again within 40,000 cycles, so a table entry held it. The page should
        leave the table when the sweep finds it referenced and be compressed
        on the next turn.
      - minor

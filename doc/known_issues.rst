@@ -63,7 +63,7 @@ Failing tests
      - In round 3 a dry class-1 page that the host has read, and whose
        referenced flag the sweep has cleared, is not compressed again in
        40,000 cycles, although a referenced page should leave the dry page
-       table.
+       table. A restart of the sweep releases it.
 
 Failing timing paths
 --------------------
