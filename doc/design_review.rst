@@ -275,17 +275,17 @@ stalls, so its beat counts are lower bounds.
      - ``top_bw_cap_change`` (new), register writes under traffic,
        ``migrate_unit_s1`` and ``migrate_unit_s2`` (depth clamp)
    * - R3-7
-     - Pending review. The fix of R3-1 was built after this review: the
-       executor plans up to four sequences a beat, the queue's head window
-       holds four entries and pops up to four a cycle while the parser
-       pushes up to three, and the page buffer has a fourth copy for the
-       fourth read port. It has not yet been reviewed in the same way, so
-       no failing case against it has been worked through.
-     - pending
-     - An independent review of the plan loop, of a pop of four entries in
-       the cycle of a three-sequence push, and of the fourth port's reads.
-     - ``top_perf_far_latency_dense``, ``decomp_latency_dense`` (new),
-       ``decomp_directed`` (short and far offsets in turn, new)
+     - The four-sequence planner of R3-1 was worked through after it was
+       built (see R5-1 to R5-5). No failing case was found. Four 4-byte
+       matches that copy from earlier bytes of their own beat, offsets 1 to
+       15 crossing a beat, literal runs ending mid-beat, matches back to
+       byte 0 in every slot, faults after runs of four-byte matches and the
+       last literals inside a merged beat all decode as the reference
+       decoder does, and a fault ends the job with its own code.
+     - none
+     - No change.
+     - ``decomp_planner`` (new), ``top_perf_far_latency_dense``,
+       ``decomp_latency_dense``, ``decomp_directed``
 
 Metadata flag file, decoder start withdraw and cap reservation
 --------------------------------------------------------------
@@ -423,3 +423,154 @@ reserved, which ``top_bw_cut_under_jobs`` checks.
        as the job table gives for a failed write promotion, for the same
        reason that a failed zero fill must not replay.
      - ``top_timeout_write_far``, ``top_withdraw_watchdog_writes`` (known)
+
+Four-sequence planner, overlapped demotions and dry pages
+---------------------------------------------------------
+
+The planner that merges up to four sequences a beat, the second demotion
+that packs into the compressor's free output half, and the sweep's table of
+dry pages were reviewed in the same way after they were built. Each case
+below was written as a test and run. The expected bytes and error codes of
+the decoder cases come from the bench's reference decoder, and the top-level
+cases are checked against the bench's page model.
+
+We recomputed the decoder budget for the densest legal streams. Every
+sequence yields at least four bytes, so four merged sequences fill a
+16-byte beat and no page needs more than 256 beats from the planner. The
+parser pushes at most three sequences a cycle, and a page of 1,021
+zero-literal four-byte matches (3,076 stream bytes, 97 far beats) therefore
+needs at least 341 cycles. The decoder bench measured 356 cycles from the
+first beat to done for these streams (``decomp_worst``). With 210 cycles
+allowed outside the decoder for a metadata miss, the far AR and the last
+frame write's B, the worst stream ends at 566 cycles, well inside the
+1,200-cycle bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - Four zero-literal four-byte matches a beat, each copying from bytes
+       the earlier ones of the same beat produced (offsets 4, 8, 12 and 16,
+       or 3, 7, 11 and 15, or 1, 5, 9 and 13, among others). The case holds
+       and the test passes.
+     - none
+     - No change.
+     - ``decomp_planner``
+   * - R5-2
+     - Matches at every offset from 1 to 15, started at every position of a
+       beat and crossing into the next one, and literal runs of 1 to 31
+       bytes ending mid-beat followed by three short matches, one of them
+       far. The case holds and the test passes.
+     - none
+     - No change.
+     - ``decomp_planner``
+   * - R5-3
+     - A match reaching back exactly to byte 0 as the first, second, third
+       or fourth sequence of a beat, from every distance up to the end of
+       the page. The case holds and the test passes. An offset one byte
+       further ends the job with ``ErrFmtOffsetRange``.
+     - none
+     - No change.
+     - ``decomp_planner``
+   * - R5-4
+     - A zero offset, an offset before byte 0 or a match past 4,096 bytes
+       after 64 to 71 four-byte matches, so that the fault falls in each
+       slot of a merged beat. Every job ends with the reference decoder's
+       code, and no line past the fault is written or forwarded unpoisoned.
+       The case holds and the test passes.
+     - none
+     - No change.
+     - ``decomp_planner``
+   * - R5-5
+     - The last literals (8 to 11 bytes) start right after three merged
+       four-byte matches, and a merged match leaves only 1 to 4 last
+       literals. The first decodes to 4,096 bytes and the second ends with
+       ``ErrFmtEndRule``. The case holds and the test passes.
+     - none
+     - No change.
+     - ``decomp_planner``
+   * - R5-6
+     - A host write reaches the second demotion's page while the first
+       demotion's stream waits for far AWREADY (held low for 3,000 cycles),
+       once right after the second frame read and once 700 cycles later,
+       when the second result is packed and waiting. Nothing commits while
+       AWREADY is low, the second demotion ends at ``ABORT`` once it moves
+       up, the first commits FAR, and every line reads back with the
+       written data. The case holds and the tests pass.
+     - none
+     - No change.
+     - ``top_review3_second_write``, ``top_review3_second_write_late``
+   * - R5-7
+     - A near SLVERR on line 20 of the second demotion's frame read while
+       the first stream waits for far AWREADY. The second demotion reports
+       ``NEAR_SLVERR`` 839 cycles after the first frame read, with AWREADY
+       still low, the first commits once AWREADY returns, and later
+       demotions run on the flushed compressor. The case holds and the test
+       passes.
+     - none
+     - No change.
+     - ``top_review3_second_slverr``
+   * - R5-8
+     - A reset 300 cycles after the second demotion's frame read, with far
+       AWREADY low and both output halves in use. The block comes back
+       disabled, and after a fresh start all eight pages are demoted and
+       read back. The case holds and the test passes.
+     - none
+     - No change.
+     - ``top_review3_handover_reset``
+   * - R5-9
+     - ``JOB_TIMEOUT`` is 1,500 and far AWREADY stays low for 6,000 cycles
+       from the first demotion's frame read. The second demotion ends at
+       its own watchdog, with ``JOB_TIMEOUT`` logged 1,549 cycles after its
+       frame read (seen in a run of the same test with ``+stall=4000``).
+       The first demotion, whose far AW is waiting, reports nothing while
+       AWREADY is low. The migration engine's ``JobEndsWithinBound``
+       assertion fires 5,595 cycles after the first frame read, and with
+       ``+timeout=4096`` (the reset value) it fires after 8,191 cycles.
+     - minor
+     - None yet. A demotion past its watchdog while its far AW waits should
+       end with ``JOB_TIMEOUT`` and leave the slot to be retired when the
+       burst completes. The test stays in the suite as a known failure.
+     - ``top_review3_second_watchdog`` (known)
+   * - R5-10
+     - Twenty class-1 pages are dry while the class has two slots (pages 2
+       to 21, after pages 0 and 1 took the slots). Pages 2 to 17 are
+       compressed once and entered, as expected, and pages 18 to 20 are
+       compressed again on every turn of the hand. Page 21 is also never
+       compressed again in the rest of the 40,000-cycle phase, so 17 pages
+       are passed over by a table of 16 entries. No data is lost.
+     - minor
+     - None yet. The test stays in the suite as a known failure.
+     - ``top_review3_dry_overflow`` (known)
+   * - R5-11
+     - A dry page rewritten by the host so that it packs to class 3 is
+       demoted FAR in class 3, and after the sweep is stopped and restarted
+       all 19 remaining dry pages are compressed again. These cases hold and
+       the test passes.
+     - none
+     - No change.
+     - ``top_review3_dry_rewrite_restart``
+   * - R5-12
+     - Three class-1 pages share the class's two slots, so one page is dry.
+       In each round the host reads the dry page, and once the sweep
+       compresses it again one of the FAR pages is promoted and then kept
+       hot, at a delay that closes in on the dry page's empty answer. Rounds
+       0 to 2 pass, two of them with the free arriving after the empty
+       answer. In round 3 the dry page (page 2, promoted in round 2) is read
+       by the host and the sweep clears its referenced flag, but no frame
+       read of any page follows in 40,000 cycles, so the page is never
+       compressed again. Seed 2 stops the same way in round 4. Once the
+       sweep is stopped and restarted, which empties the table, the page is
+       compressed again within 40,000 cycles, so a table entry held it. The page should
+       leave the table when the sweep finds it referenced and be compressed
+       on the next turn.
+     - minor
+     - None yet. The page stays NEAR with its data. The test stays in the
+       suite as a known failure.
+     - ``top_review3_dry_free_race`` (known)

@@ -76,6 +76,21 @@ Failing tests
        starts a new promotion, which times out the same way (25 timeouts in
        6,900 cycles at ``JOB_TIMEOUT`` 300 with 800 cycles of far latency,
        design review row R4-9).
+   * - ``top_review3_second_watchdog``
+     - A demotion whose far AW waits for AWREADY does not end at its
+       watchdog, so the migration engine's ``JobEndsWithinBound`` assertion
+       fires ``JOB_TIMEOUT`` plus 4,095 cycles after its frame read when far
+       AWREADY stays low that long (design review row R5-9).
+   * - ``top_review3_dry_overflow``
+     - With 20 dry class-1 pages, 17 of them are compressed once and then
+       passed over by the sweep, one more than the dry page table's 16
+       entries, and only three are tried again on every turn (design review
+       row R5-10).
+   * - ``top_review3_dry_free_race``
+     - In round 3 a dry class-1 page that the host has read, and whose
+       referenced flag the sweep has cleared, is not compressed again in
+       40,000 cycles, although a referenced page should leave the dry page
+       table. A restart of the sweep releases it (design review row R5-12).
 
 Failing timing paths
 --------------------
@@ -308,7 +323,9 @@ Open weaknesses
    * - Review of the latest changes
      - The metadata flags in register files with their stage 0 bypass, the
        decoder start withdraw and the cap's reservation at the sweep were
-       reviewed (design review rows R4-1 to R4-9). The per-word clear and the
+       reviewed (design review rows R4-1 to R4-9), and so were the
+       four-sequence planner, the second demotion on the compressor and the
+       sweep's dry page table (rows R5-1 to R5-12). The per-word clear and the
        scan copy of the metadata flags, the metadata timing changes, and the
        compressor's literal deadline and late datapath abort came after that
        review and have not been reviewed in the same way.
