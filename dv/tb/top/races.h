@@ -1,6 +1,8 @@
 // Helpers of the migration race, allocator fault and bandwidth cap tests
 #pragma once
 
+#include <set>
+
 #include "tests.h"
 
 // Random head and zero tail, so any LZ4 encoder lands the page in a known size class
@@ -55,3 +57,10 @@ struct MigrationTraffic {
   std::vector<PortEvent> events;
   void attach(Bench& bench);
 };
+
+// Compressible corpus pages, repeated to fill the count
+std::vector<std::shared_ptr<PageBytes>> far_contents(unsigned count);
+
+// Pops the error log, fails on a code outside the allowed set and counts the rest
+void expect_log_codes(Bench& bench, const char* name, const std::set<unsigned>& allowed,
+                      unsigned* matching = nullptr);

@@ -11,33 +11,6 @@ namespace {
 
 constexpr uint64_t kStreamBound = 1200;
 
-std::vector<std::shared_ptr<PageBytes>> far_contents(unsigned count) {
-  std::vector<std::shared_ptr<PageBytes>> pages;
-  for (auto& page : corpus_pages()) {
-    if (page.kind != PageClass::Elf && page.kind != PageClass::Python) continue;
-    auto bytes = std::make_shared<PageBytes>(page.bytes);
-    int length = lz4_length(*bytes);
-    if (length > 0 && length <= int(kStreamMax)) pages.push_back(bytes);
-  }
-  TB_CHECK(!pages.empty(), "corpus has no compressible page");
-  std::vector<std::shared_ptr<PageBytes>> picked;
-  for (unsigned i = 0; i < count; i++) picked.push_back(pages[i % pages.size()]);
-  return picked;
-}
-
-void expect_log_codes(Bench& bench, const char* name, const std::set<unsigned>& allowed, unsigned* matching = nullptr) {
-  auto log = bench.pop_log();
-  unsigned hits = 0;
-  for (auto& entry : log) {
-    tb_note("%s: log code %u source %u page %#llx syndrome %#x", name, entry.code, entry.source,
-            (unsigned long long)entry.page, entry.syndrome);
-    TB_CHECK(allowed.count(entry.code), "%s: unexpected log code %u for page %#llx", name, entry.code,
-             (unsigned long long)entry.page);
-    hits++;
-  }
-  if (matching) *matching = hits;
-}
-
 // LZ4 block from (literals, offset, match length) triples, the last one literals only
 struct Piece {
   std::vector<uint8_t> literals;
