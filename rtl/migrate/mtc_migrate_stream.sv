@@ -278,6 +278,51 @@ module mtc_migrate_stream
   assign abort_now = !decode_queue_empty && marked_q[decode_head] && !aborted_q[decode_head] &&
                      !done_i.valid && !abort_q;
 
+  // A withdrawn demand read never reaches the decoder, so its forward range
+  // is poisoned here, one line a cycle, while decoder forwards wait
+  logic [ Jobs-1:0] poison_owed_q;
+  logic             poison_active_q;
+  logic [ JobW-1:0] poison_job_q;
+  logic [LineW-1:0] poison_line_q;
+  logic             poison_found;
+  logic [ JobW-1:0] poison_pick;
+  logic             poison_last;
+
+  always_comb begin
+    poison_found = 1'b0;
+    poison_pick  = '0;
+    for (int j = Jobs - 1; j >= 0; j--) begin
+      if (poison_owed_q[j]) begin
+        poison_found = 1'b1;
+        poison_pick  = JobW'(j);
+      end
+    end
+  end
+
+  assign poison_last = poison_active_q && (poison_line_q == ctl_i[poison_job_q].fwd_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_owed_q   <= '0;
+      poison_active_q <= 1'b0;
+      poison_job_q    <= '0;
+      poison_line_q   <= '0;
+    end else begin
+      if (poison_last) begin
+        poison_owed_q[poison_job_q] <= 1'b0;
+        poison_active_q             <= 1'b0;
+      end else if (poison_active_q) begin
+        poison_line_q <= poison_line_q + 1'b1;
+      end else if (poison_found) begin
+        poison_active_q <= 1'b1;
+        poison_job_q    <= poison_pick;
+        poison_line_q   <= ctl_i[poison_pick].fwd_first;
+      end
+
+      if (start_drop && start_o.forward) poison_owed_q[start_head] <= 1'b1;
+    end
+  end
+
   // Job bookkeeping
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,11 +412,12 @@ module mtc_migrate_stream
   end
 
   // A job hears of its finished decode only once its last line has reached
-  // the near writer, where it is counted as an outstanding write, and once
-  // it knows whether it has a frame
+  // the near writer, where it is counted as an outstanding write, once it
+  // knows whether it has a frame and once its poisoned lines have gone out
   always_comb begin
     for (int j = 0; j < Jobs; j++) begin
-      done_o[j] = done_pending_q[j] && (lines_queued_q[j] == '0) && !ctl_i[j].frame_pending;
+      done_o[j] = done_pending_q[j] && (lines_queued_q[j] == '0) && !ctl_i[j].frame_pending &&
+                  !poison_owed_q[j];
     end
   end
 
@@ -396,13 +442,21 @@ module mtc_migrate_stream
       fwd_q   <= '0;
       ready_q <= 1'b0;
     end else begin
-      ready_q     <= 1'b1;
-      fwd_q       <= fwd_i;
-      fwd_q.valid <= fwd_i.valid && ready_q;
+      ready_q <= 1'b1;
+      if (poison_active_q) begin
+        fwd_q        <= '0;
+        fwd_q.valid  <= 1'b1;
+        fwd_q.tag    <= ctl_i[poison_job_q].fwd_tag;
+        fwd_q.line   <= poison_line_q;
+        fwd_q.poison <= 1'b1;
+      end else begin
+        fwd_q       <= fwd_i;
+        fwd_q.valid <= fwd_i.valid && ready_q;
+      end
     end
   end
 
-  assign fwd_ready_o = ready_q;
+  assign fwd_ready_o = ready_q && !poison_active_q;
   assign fwd_o       = fwd_q;
 
   // Checks
@@ -417,5 +471,11 @@ module mtc_migrate_stream
   `MTC_ASSERT_STABLE_OR_WITHDRAWN(StartStable, start_o.valid, start_ready_i, start_o, withdraw_o,
                                   clk_i, rst_ni)
   `MTC_ASSERT(WithdrawWithoutOffer, withdraw_o |-> !start_o.valid, clk_i, rst_ni)
+  `MTC_ASSERT(PoisonOwed, poison_active_q |-> poison_owed_q[poison_job_q], clk_i, rst_ni)
+  `MTC_ASSERT(
+      PoisonForActiveRead,
+      poison_active_q |-> ctl_i[poison_job_q].active && ctl_i[poison_job_q].kind == JobPromoteRead,
+      clk_i, rst_ni)
+  `MTC_ASSERT(PoisonNotStarted, start_o.valid |-> !poison_owed_q[start_head], clk_i, rst_ni)
   `MTC_ASSERT(WriteLineStable, write_valid_o && !write_ready_i |=> write_valid_o, clk_i, rst_ni)
 endmodule
