@@ -548,9 +548,10 @@ module mtc_meta_pipe
               if (!lock_job_valid) begin
                 rsp_d.status = MetaStatFailed;
               end else begin
-                lock_release        = 1'b1;
-                wake_d.unlock_valid = 1'b1;
-                wake_d.unlock_page  = lock_job_page;
+                lock_release              = 1'b1;
+                wake_d.unlock_valid       = 1'b1;
+                wake_d.unlock_page        = lock_job_page;
+                wake_d.unlock_fail_writes = s1_q.req.fail_writes;
               end
             end
 

@@ -428,6 +428,10 @@ package mtc_pkg;
     page_state_e         expect_state;
     job_kind_e           job_kind;
     meta_commit_t        commit;
+    // Set on the unlock of a write promotion that timed out. The writes
+    // waiting for the page then answer SLVERR, because a replay would only
+    // start the same promotion again.
+    logic                fail_writes;
   } meta_req_t;
 
   typedef struct packed {
@@ -452,6 +456,7 @@ package mtc_pkg;
     logic [SetW-1:0]     set;
     logic                unlock_valid;
     logic [PageW-1:0]    unlock_page;
+    logic                unlock_fail_writes;
     logic                frame_free;
   } meta_wake_t;
 
