@@ -38,6 +38,10 @@ package mtc_migrate_pkg;
   // Cycles a job may take to wind down once its watchdog has fired
   localparam int unsigned WindDownCycles = 4096;
 
+  // Cycles after its watchdog fires that a job still waits for the B of its
+  // frame writes before it retires the frame
+  localparam int unsigned ExpiredWriteWaitCycles = WindDownCycles / 2;
+
   // What a job slot asks of the shared datapath
   typedef struct packed {
     logic                  active;
