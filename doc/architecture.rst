@@ -100,7 +100,10 @@ wake-up.
 
 A requester listens from the cycle it issues. A wake-up that passes while the
 retry answer is still in the pipeline makes it re-issue as soon as the answer
-arrives. Every waiter also re-issues after ``RETRY_BACKSTOP`` cycles.
+arrives. Every waiter also re-issues after ``RETRY_BACKSTOP`` cycles. The
+unlock of a write promotion that timed out carries a flag, and a host write
+waiting for that page (or hearing that wake-up while its retry answer is on
+its way) answers SLVERR instead of re-issuing.
 
 Stage 0 reads the set from the four way RAMs (tag and entry) and from a
 masked 1R1W register file that holds every flag of the set: valid, dirty,
@@ -159,7 +162,8 @@ cycle, since a start on offer must otherwise stay until it is accepted. A
 promotion that is already decoding is aborted when it reaches the front of
 the decode order instead. In both cases the page stays FAR and ``PREEMPT``
 counts the promotion. A job whose watchdog fires before its decode starts is
-withdrawn the same way.
+withdrawn the same way. The decoder never sees a withdrawn demand read, so the
+engine sends the read's forward lines to the tracker poisoned itself.
 
 A demotion locks a NEAR page for the sweep, waits until the tracker has no
 write to the page outstanding, streams the frame into the compressor and

@@ -270,7 +270,9 @@ A demand job may take a stream buffer away from a background promotion,
 which is then abandoned with its page still FAR. Every job has a watchdog of
 ``JOB_TIMEOUT`` cycles counted from the time it holds a stream buffer or the
 compressor. A job that passes it ends with ``JOB_TIMEOUT``, leaves its page in
-the state it had, and poisons the lines it had not yet returned.
+the state it had, and poisons the lines it had not yet returned. Every host
+write waiting for a write promotion that passes it answers SLVERR, because a
+replay would find the page FAR and start the same promotion again.
 
 A failed zero fill cannot leave the page ZERO, because the waiting write
 would then replay, start a new zero fill and hide the error. The page is

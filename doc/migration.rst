@@ -62,6 +62,40 @@ background promotion. Its decode is aborted, its frame is freed, the page
 stays FAR and unlocked, and ``PREEMPT`` counts it. At most one background
 promotion is being preempted at a time.
 
+Promotions that time out
+------------------------
+
+A promotion whose watchdog fires logs ``JOB_TIMEOUT`` and leaves its page
+FAR. How it ends depends on how far the decode got.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Watchdog fires
+     - What follows
+   * - before the decoder has taken the start
+     - The start is withdrawn. For a demand read the engine itself sends
+       every line of the read's forward range to the tracker poisoned, one a
+       cycle, before the job ends.
+   * - while decoding
+     - The decode is aborted when it reaches the front, and the decoder sends
+       the rest of the forward range poisoned.
+   * - with frame writes outstanding
+     - The job waits up to 2,048 cycles after the watchdog for their B. The
+       frame goes back through the delayed free path if every write answered
+       OKAY, and is retired if one failed or is still outstanding then.
+
+A host write that waits for a write promotion cannot be completed once the
+promotion has timed out. If it replayed it would find the page FAR, start
+the same promotion and time out again for as long as the far tier stays
+slower than ``JOB_TIMEOUT``. The job's unlock therefore tells the metadata
+unit that the promotion failed, the unlock wake-up carries this, and every
+write waiting on that page answers SLVERR. Reads waiting on the page replay
+as usual. For example, with 800 cycles of far latency and ``JOB_TIMEOUT``
+300, a write to a FAR page answers SLVERR after one timeout and the page
+stays FAR, with its data intact.
+
 Demotions on the compressor
 ---------------------------
 
