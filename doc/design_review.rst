@@ -328,11 +328,10 @@ reserved, which ``top_bw_cut_under_jobs`` checks.
        but the second read never gets a beat, so the host port holds it for
        good. With ``JOB_TIMEOUT`` from 345 up both reads end.
      - serious
-     - Open. A demand job withdrawn before its decode starts must still
-       poison the lines it owes its read, as a timed-out job does once it
-       decodes. A single job that times out before its far beats arrive
-       ends correctly (R4-3).
-     - ``top_withdraw_watchdog`` (known), which sweeps ``JOB_TIMEOUT`` from
+     - Fixed: when the start of a demand read is withdrawn, the engine
+       sends every line of the read's forward range to the tracker poisoned,
+       one a cycle, and the job ends only after the last one.
+     - ``top_withdraw_watchdog`` (passes), which sweeps ``JOB_TIMEOUT`` from
        100 to 700 and also lowers it in the middle of jobs
    * - R4-2
      - A single demand read with 60 cycles of near and far latency and
@@ -344,10 +343,11 @@ reserved, which ``top_bw_cut_under_jobs`` checks.
        ``top_reservation_return``). Every job that times out mid-decode
        costs a frame.
      - minor
-     - Open. A frame whose writes all answer must come back through the
-       delayed free path after its last B, as row DR-3 states. Only a
-       failed or missing write response retires it.
-     - ``top_timeout_mid_decode`` (known)
+     - Fixed: a job whose watchdog has fired waits up to 2,048 more cycles
+       for the B of its frame writes. The frame goes back through the
+       delayed free path when they all answer OKAY, and is retired only on a
+       failed write or one still outstanding then.
+     - ``top_timeout_mid_decode`` (passes), ``top_watchdog_frame_write``
    * - R4-3
      - One demand read at a time with 800 cycles of far latency and
        ``JOB_TIMEOUT`` 300, so the watchdog fires before any far beat
@@ -419,7 +419,7 @@ reserved, which ``top_bw_cut_under_jobs`` checks.
        decode also retires a frame (R4-2). Three writes of FAR pages at
        ``JOB_TIMEOUT`` 100 to 300 and 60 cycles of latency get no B either.
      - serious
-     - Open. A write whose promotion fails by timeout should answer SLVERR,
-       as the job table gives for a failed write promotion, for the same
-       reason that a failed zero fill must not replay.
-     - ``top_timeout_write_far``, ``top_withdraw_watchdog_writes`` (known)
+     - Fixed: the unlock of a write promotion that timed out carries a flag
+       on the unlock wake-up, and every host write waiting for the page
+       answers SLVERR instead of replaying. The page stays FAR.
+     - ``top_timeout_write_far``, ``top_withdraw_watchdog_writes`` (pass)

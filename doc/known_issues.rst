@@ -59,23 +59,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_withdraw_watchdog``
-     - Two demand reads of FAR pages start together, and the second job's
-       watchdog fires while its start waits for the decoder. The job is
-       withdrawn and logs ``JOB_TIMEOUT``, but its read never gets a beat and
-       the host watchdog of the testbench fires (``JOB_TIMEOUT`` 100 to 330,
-       design review row R4-1).
-   * - ``top_timeout_mid_decode``
-     - A demand job that times out in the middle of its decode retires its
-       frame (``ErrRetired``), although every write to the frame answers
-       OKAY, so ``FREE_FRAMES`` drops by one per timeout (design review row
-       R4-2).
-   * - ``top_timeout_write_far``, ``top_withdraw_watchdog_writes``
-     - A host write to a FAR page whose promotion passes ``JOB_TIMEOUT`` is
-       not answered. The page stays FAR, the write looks it up again and
-       starts a new promotion, which times out the same way (25 timeouts in
-       6,900 cycles at ``JOB_TIMEOUT`` 300 with 800 cycles of far latency,
-       design review row R4-9).
    * - ``comp_synthetic_rate``
      - Literals are packed only once the match that ends their run has been
        found, at 16 bytes a cycle, so a long literal run that ends late in

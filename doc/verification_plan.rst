@@ -199,6 +199,8 @@ models.
      - after each flush ``incompressible`` and ``referenced`` in the table are as the accesses left them, and each release returns its frame
    * - ``JOB_TIMEOUT`` swept from 100 to 700 cycles, and lowered mid-job, under two and three demand reads that meet in the decoder
      - every read ends with data or poison, the pages stay FAR and read back, and every frame is NEAR, free or retired
+   * - a host write to a FAR page whose promotion passes ``JOB_TIMEOUT``, and a demand read that times out in the middle of its decode
+     - the write answers SLVERR and its page stays FAR, and a frame whose writes all answered OKAY is freed, never retired
    * - demand reads at stepped delays after a background stream starts, sweep locks that meet demand reads, background watchdogs, the sweep switched off mid-job and every demotion outcome
      - every read returns its data, and afterwards a bucket of exactly 7,680 bytes still admits a background job
    * - ``BW_BURST`` cut to 1,024 while two demotions hold their reservations
