@@ -57,6 +57,7 @@ module mtc_host_lookup
   logic          [31:0] no_frame_cycles_d;
   logic                 any_wake;
   logic                 answer_woken;
+  logic                 answer_failed;
   logic                 wait_woken;
 
   // Wake-ups that concern this tracker now
@@ -64,22 +65,22 @@ module mtc_host_lookup
                     wake_i.unlock_valid || wake_i.frame_free;
 
   always_comb begin
-    wake_now = '0;
-    wake_now.job_mine = wake_i.fill_job_valid && (wake_i.fill_tag == tag_i);
-    wake_now.write_failed           = IsWrite && wake_i.unlock_valid && wake_i.unlock_fail_writes
-                                      && (wake_i.unlock_page == page_i);
-    wake_now.reason[RetryMiss] = wake_i.fill_valid && (wake_i.fill_page == page_i);
-    wake_now.reason[RetryMshrFull] = wake_i.mshr_free;
-    wake_now.reason[RetrySetBusy] = wake_i.set_valid && (wake_i.set == page_i[SetW-1:0]);
-    wake_now.reason[RetryLocked] = wake_i.unlock_valid && (wake_i.unlock_page == page_i);
-    wake_now.reason[RetryNoLock] = wake_i.unlock_valid;
+    wake_now                        = '0;
+    wake_now.job_mine               = wake_i.fill_job_valid && (wake_i.fill_tag == tag_i);
+    wake_now.reason[RetryMiss]      = wake_i.fill_valid && (wake_i.fill_page == page_i);
+    wake_now.reason[RetryMshrFull]  = wake_i.mshr_free;
+    wake_now.reason[RetrySetBusy]   = wake_i.set_valid && (wake_i.set == page_i[SetW-1:0]);
+    wake_now.reason[RetryLocked]    = wake_i.unlock_valid && (wake_i.unlock_page == page_i);
+    wake_now.reason[RetryNoLock]    = wake_i.unlock_valid;
     wake_now.reason[RetrySetPinned] = wake_i.unlock_valid;
-    wake_now.reason[RetryNoFrame] = wake_i.frame_free;
-    wake_now.reason[RetryBusy] = any_wake;
+    wake_now.reason[RetryNoFrame]   = wake_i.frame_free;
+    wake_now.reason[RetryBusy]      = any_wake;
+    wake_now.write_failed           = wake_i.unlock_fail_writes && wake_now.reason[RetryLocked];
   end
 
-  assign answer_woken = seen_q.reason[reason_i] || wake_now.reason[reason_i];
-  assign wait_woken   = wake_now.reason[reason_q];
+  assign answer_woken  = seen_q.reason[reason_i] || wake_now.reason[reason_i];
+  assign answer_failed = seen_q.write_failed || wake_now.write_failed;
+  assign wait_woken    = wake_now.reason[reason_q];
 
   always_comb begin
     state_d           = state_q;
@@ -126,8 +127,7 @@ module mtc_host_lookup
               if (!IsWrite && reason_i == RetryMiss && (seen_q.job_mine || wake_now.job_mine)) begin
                 job_o   = 1'b1;
                 state_d = LookupIdle;
-              end else if (reason_i == RetryLocked && (seen_q.write_failed || wake_now.write_failed))
-              begin
+              end else if (IsWrite && reason_i == RetryLocked && answer_failed) begin
                 fail_o  = 1'b1;
                 state_d = LookupIdle;
               end else if (answer_woken) begin
@@ -150,7 +150,7 @@ module mtc_host_lookup
           // The fill started a demand job for this read, which forwards its lines
           job_o   = 1'b1;
           state_d = LookupIdle;
-        end else if (reason_q == RetryLocked && wake_now.write_failed) begin
+        end else if (IsWrite && reason_q == RetryLocked && wake_now.write_failed) begin
           // The promotion this write waited for timed out and left the page FAR
           fail_o  = 1'b1;
           state_d = LookupIdle;

@@ -65,7 +65,7 @@ module mtc_migrate_job
   } state_e;
 
   localparam logic [JobW-1:0] SlotId = JobW'(Slot);
-  localparam int unsigned ExpiredCountW = $clog2(ExpiredWriteWaitCycles + 1);
+  localparam int unsigned WriteWaitW = $clog2(ExpiredWriteWaitCycles + 1);
 
   state_e state_q, state_d;
   job_kind_e kind_q, kind_d;
@@ -92,7 +92,7 @@ module mtc_migrate_job
   logic [31:0] timer_q, timer_d;
   logic timer_run_q, timer_run_d;
   logic expired_q, expired_d;
-  logic [ExpiredCountW-1:0] expired_cycles_q, expired_cycles_d;
+  logic [WriteWaitW-1:0] write_wait_q, write_wait_d;
   logic drain_sent_q, drain_sent_d;
   logic preempted_q, preempted_d;
   logic admitted_q, admitted_d;
@@ -119,8 +119,7 @@ module mtc_migrate_job
 
   // An expired job still gives its frame writes a while to answer, so a
   // frame whose writes all end OKAY goes back through the free path
-  assign write_wait_over = expired_q &&
-                           (expired_cycles_q == ExpiredCountW'(ExpiredWriteWaitCycles));
+  assign write_wait_over = expired_q && (write_wait_q == WriteWaitW'(ExpiredWriteWaitCycles));
 
   // Stored size class of a compressed stream
   assign far_class = ClassW'((length_q + StreamLenW'(SectorBytes - 1)) >> 9);
@@ -483,24 +482,24 @@ module mtc_migrate_job
 
   // Watchdog
   always_comb begin
-    timer_run_d      = timer_run_q;
-    timer_d          = timer_q;
-    expired_d        = expired_q;
-    expired_cycles_d = expired_cycles_q;
+    timer_run_d  = timer_run_q;
+    timer_d      = timer_q;
+    expired_d    = expired_q;
+    write_wait_d = write_wait_q;
 
-    if (expired_q && !write_wait_over) expired_cycles_d = expired_cycles_q + 1'b1;
+    if (expired_q && !write_wait_over) write_wait_d = write_wait_q + 1'b1;
 
     if (start) begin
-      timer_run_d      = 1'b0;
-      timer_d          = '0;
-      expired_d        = 1'b0;
-      expired_cycles_d = '0;
+      timer_run_d  = 1'b0;
+      timer_d      = '0;
+      expired_d    = 1'b0;
+      write_wait_d = '0;
     end else if (state_q == StDrainPage && state_d != StDrainPage) begin
       // The drain wait has its own bound, and the compressor gets a fresh one
-      timer_run_d      = 1'b0;
-      timer_d          = '0;
-      expired_d        = 1'b0;
-      expired_cycles_d = '0;
+      timer_run_d  = 1'b0;
+      timer_d      = '0;
+      expired_d    = 1'b0;
+      write_wait_d = '0;
     end else begin
       if (stat_i.holds || state_q == StZeroWrite || state_q == StDrainPage) timer_run_d = 1'b1;
       if (timer_run_q && !expired_q) begin
@@ -512,80 +511,80 @@ module mtc_migrate_job
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q          <= StIdle;
-      kind_q           <= JobPromoteRead;
-      page_q           <= '0;
-      old_q            <= '0;
-      fwd_tag_q        <= '0;
-      fwd_first_q      <= '0;
-      fwd_last_q       <= '0;
-      frame_q          <= '0;
-      frame_valid_q    <= 1'b0;
-      serve_q          <= 1'b0;
-      slot_sector_q    <= '0;
-      slot_class_q     <= '0;
-      slot_valid_q     <= 1'b0;
-      length_q         <= '0;
-      crc_q            <= '0;
-      op_q             <= MetaCommit;
-      commit_q         <= '0;
-      if_clean_q       <= 1'b0;
-      free_a_q         <= '0;
-      free_b_q         <= '0;
-      err_main_q       <= '0;
-      err_retire_q     <= '0;
-      timer_q          <= '0;
-      timer_run_q      <= 1'b0;
-      expired_q        <= 1'b0;
-      expired_cycles_q <= '0;
-      drain_sent_q     <= 1'b0;
-      preempted_q      <= 1'b0;
-      admitted_q       <= 1'b0;
+      state_q       <= StIdle;
+      kind_q        <= JobPromoteRead;
+      page_q        <= '0;
+      old_q         <= '0;
+      fwd_tag_q     <= '0;
+      fwd_first_q   <= '0;
+      fwd_last_q    <= '0;
+      frame_q       <= '0;
+      frame_valid_q <= 1'b0;
+      serve_q       <= 1'b0;
+      slot_sector_q <= '0;
+      slot_class_q  <= '0;
+      slot_valid_q  <= 1'b0;
+      length_q      <= '0;
+      crc_q         <= '0;
+      op_q          <= MetaCommit;
+      commit_q      <= '0;
+      if_clean_q    <= 1'b0;
+      free_a_q      <= '0;
+      free_b_q      <= '0;
+      err_main_q    <= '0;
+      err_retire_q  <= '0;
+      timer_q       <= '0;
+      timer_run_q   <= 1'b0;
+      expired_q     <= 1'b0;
+      write_wait_q  <= '0;
+      drain_sent_q  <= 1'b0;
+      preempted_q   <= 1'b0;
+      admitted_q    <= 1'b0;
     end else begin
-      state_q          <= state_d;
-      kind_q           <= kind_d;
-      page_q           <= page_d;
-      old_q            <= old_d;
-      fwd_tag_q        <= fwd_tag_d;
-      fwd_first_q      <= fwd_first_d;
-      fwd_last_q       <= fwd_last_d;
-      frame_q          <= frame_d;
-      frame_valid_q    <= frame_valid_d;
-      serve_q          <= serve_d;
-      slot_sector_q    <= slot_sector_d;
-      slot_class_q     <= slot_class_d;
-      slot_valid_q     <= slot_valid_d;
-      length_q         <= length_d;
-      crc_q            <= crc_d;
-      op_q             <= op_d;
-      commit_q         <= commit_d;
-      if_clean_q       <= if_clean_d;
-      free_a_q         <= free_a_d;
-      free_b_q         <= free_b_d;
-      err_main_q       <= err_main_d;
-      err_retire_q     <= err_retire_d;
-      timer_q          <= timer_d;
-      timer_run_q      <= timer_run_d;
-      expired_q        <= expired_d;
-      expired_cycles_q <= expired_cycles_d;
-      drain_sent_q     <= drain_sent_d;
-      preempted_q      <= preempted_d;
-      admitted_q       <= admitted_d;
+      state_q       <= state_d;
+      kind_q        <= kind_d;
+      page_q        <= page_d;
+      old_q         <= old_d;
+      fwd_tag_q     <= fwd_tag_d;
+      fwd_first_q   <= fwd_first_d;
+      fwd_last_q    <= fwd_last_d;
+      frame_q       <= frame_d;
+      frame_valid_q <= frame_valid_d;
+      serve_q       <= serve_d;
+      slot_sector_q <= slot_sector_d;
+      slot_class_q  <= slot_class_d;
+      slot_valid_q  <= slot_valid_d;
+      length_q      <= length_d;
+      crc_q         <= crc_d;
+      op_q          <= op_d;
+      commit_q      <= commit_d;
+      if_clean_q    <= if_clean_d;
+      free_a_q      <= free_a_d;
+      free_b_q      <= free_b_d;
+      err_main_q    <= err_main_d;
+      err_retire_q  <= err_retire_d;
+      timer_q       <= timer_d;
+      timer_run_q   <= timer_run_d;
+      expired_q     <= expired_d;
+      write_wait_q  <= write_wait_d;
+      drain_sent_q  <= drain_sent_d;
+      preempted_q   <= preempted_d;
+      admitted_q    <= admitted_d;
     end
   end
 
   // Requests to the shared units
   always_comb begin
-    meta_req_o = '0;
-    meta_req_o.page = page_q;
-    meta_req_o.tag = MetaTagW'(Slot);
-    meta_req_o.commit.job = SlotId;
+    meta_req_o                        = '0;
+    meta_req_o.page                   = page_q;
+    meta_req_o.tag                    = MetaTagW'(Slot);
+    meta_req_o.commit.job             = SlotId;
     meta_req_o.commit.commit_if_clean = if_clean_q;
-    meta_req_o.commit.fields = commit_q;
-    meta_req_o.job_kind = kind_q;
-    meta_req_o.op = (state_q == StUnlock) ? MetaUnlock : op_q;
-    meta_req_o.valid = (state_q == StMeta) || (state_q == StUnlock);
-    meta_req_o.fail_writes = (state_q == StUnlock) && expired_q && (kind_q == JobPromoteWrite);
+    meta_req_o.commit.fields          = commit_q;
+    meta_req_o.job_kind               = kind_q;
+    meta_req_o.op                     = (state_q == StUnlock) ? MetaUnlock : op_q;
+    meta_req_o.valid                  = (state_q == StMeta) || (state_q == StUnlock);
+    meta_req_o.fail_writes            = expired_q && (kind_q == JobPromoteWrite);
   end
 
   assign alloc_req_o.valid      = (state_q == StAllocFrame) || (state_q == StAllocSlot);

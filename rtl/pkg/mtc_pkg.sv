@@ -428,9 +428,9 @@ package mtc_pkg;
     page_state_e         expect_state;
     job_kind_e           job_kind;
     meta_commit_t        commit;
-    // Set on the unlock of a write promotion that timed out. The writes
-    // waiting for the page then answer SLVERR, because a replay would only
-    // start the same promotion again.
+    // Read only with an unlock. A write promotion that timed out sets it, and
+    // the writes waiting for the page then answer SLVERR, because a replay
+    // would only start the same promotion again.
     logic                fail_writes;
   } meta_req_t;
 
