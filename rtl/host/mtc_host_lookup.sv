@@ -38,6 +38,7 @@ module mtc_host_lookup
   // One flag per wake-up kind, indexed by retry reason, plus a job for us
   typedef struct packed {
     logic       job_mine;
+    logic       write_failed;
     logic [7:0] reason;
   } wake_seen_t;
 
@@ -56,6 +57,7 @@ module mtc_host_lookup
   logic          [31:0] no_frame_cycles_d;
   logic                 any_wake;
   logic                 answer_woken;
+  logic                 answer_failed;
   logic                 wait_woken;
 
   // Wake-ups that concern this tracker now
@@ -73,10 +75,12 @@ module mtc_host_lookup
     wake_now.reason[RetrySetPinned] = wake_i.unlock_valid;
     wake_now.reason[RetryNoFrame]   = wake_i.frame_free;
     wake_now.reason[RetryBusy]      = any_wake;
+    wake_now.write_failed           = wake_i.unlock_fail_writes && wake_now.reason[RetryLocked];
   end
 
-  assign answer_woken = seen_q.reason[reason_i] || wake_now.reason[reason_i];
-  assign wait_woken   = wake_now.reason[reason_q];
+  assign answer_woken  = seen_q.reason[reason_i] || wake_now.reason[reason_i];
+  assign answer_failed = seen_q.write_failed || wake_now.write_failed;
+  assign wait_woken    = wake_now.reason[reason_q];
 
   always_comb begin
     state_d           = state_q;
@@ -123,6 +127,9 @@ module mtc_host_lookup
               if (!IsWrite && reason_i == RetryMiss && (seen_q.job_mine || wake_now.job_mine)) begin
                 job_o   = 1'b1;
                 state_d = LookupIdle;
+              end else if (IsWrite && reason_i == RetryLocked && answer_failed) begin
+                fail_o  = 1'b1;
+                state_d = LookupIdle;
               end else if (answer_woken) begin
                 state_d = LookupPending;
               end else begin
@@ -142,6 +149,10 @@ module mtc_host_lookup
         if (!IsWrite && reason_q == RetryMiss && wake_now.job_mine) begin
           // The fill started a demand job for this read, which forwards its lines
           job_o   = 1'b1;
+          state_d = LookupIdle;
+        end else if (IsWrite && reason_q == RetryLocked && wake_now.write_failed) begin
+          // The promotion this write waited for timed out and left the page FAR
+          fail_o  = 1'b1;
           state_d = LookupIdle;
         end else if (IsWrite && reason_q == RetryNoFrame && no_frame_cycles_q >= timeout_i) begin
           timeout_o = 1'b1;
