@@ -72,6 +72,17 @@ module mtc_host
   assign near_req_o.aw_valid = active && near_aw_valid;
   assign near_req_o.w_valid  = active && near_w_valid;
 
+  // The configuration is registered to keep the configuration port out of the
+  // allocation and lookup paths, and it does not change in operation. The
+  // copy is reset with the port enable, so it already holds the configuration
+  // when an AR arrives in the first cycle after reset.
+  mtc_cfg_t cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_early_ni) begin
+    if (!rst_early_ni) cfg_q <= '0;
+    else cfg_q <= cfg_i;
+  end
+
   // Read side
   logic      [ ReadTrackers-1:0]             rd_hazard;
   logic      [ ReadTrackers-1:0][ PageW-1:0] rd_page;
@@ -149,7 +160,7 @@ module mtc_host
   mtc_host_read u_read (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
+      .cfg_i           (cfg_q),
       .active_i        (active),
       .hold_i          (rd_hold),
       .stage_valid_o   (rd_stage_valid),
@@ -209,7 +220,7 @@ module mtc_host
   mtc_host_write u_write (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .cfg_i              (cfg_i),
+      .cfg_i              (cfg_q),
       .active_i           (active),
       .hold_i             (wr_hold),
       .stage_valid_o      (wr_stage_valid),
@@ -316,7 +327,7 @@ module mtc_host
     else tick_count_q <= tick_count_q + 16'd1;
   end
 
-  assign tick = tick_count_q >= cfg_i.retry_backstop;
+  assign tick = tick_count_q >= cfg_q.retry_backstop;
 
   // Lookup request selection. Replays and hazard-delayed lookups are older
   // than a fresh transaction, so they go first, and reads and writes take

@@ -54,6 +54,8 @@ module mtc_host_lookup
   logic                 no_frame_d;
   logic          [31:0] no_frame_cycles_q;
   logic          [31:0] no_frame_cycles_d;
+  logic                 no_frame_expired_q;
+  logic                 no_frame_expired_d;
   logic                 any_wake;
   logic                 answer_woken;
   logic                 wait_woken;
@@ -78,6 +80,41 @@ module mtc_host_lookup
   assign answer_woken = seen_q.reason[reason_i] || wake_now.reason[reason_i];
   assign wait_woken   = wake_now.reason[reason_q];
 
+  // Outcomes are taken from the state flops and the answer alone. Keep start_i
+  // and issue_i out of this block, because a finished tracker must never reach
+  // the start of another one in the same cycle.
+  always_comb begin
+    ok_o      = 1'b0;
+    job_o     = 1'b0;
+    fail_o    = 1'b0;
+    timeout_o = 1'b0;
+
+    if (state_q == LookupIssued && rsp_valid_i) begin
+      unique case (status_i)
+        MetaStatOk: ok_o = 1'b1;
+        MetaStatJob: begin
+          // A write never gets a job of its own
+          job_o  = !IsWrite;
+          fail_o = IsWrite;
+        end
+        MetaStatRetry: begin
+          job_o = !IsWrite && reason_i == RetryMiss && (seen_q.job_mine || wake_now.job_mine);
+        end
+        default:    fail_o = 1'b1;
+      endcase
+    end
+
+    if (state_q == LookupWaiting) begin
+      // The fill started a demand job for this read, which forwards its lines
+      job_o     = !IsWrite && reason_q == RetryMiss && wake_now.job_mine;
+      timeout_o = IsWrite && reason_q == RetryNoFrame && no_frame_expired_q;
+    end
+  end
+
+  // The wait timeout compare is registered, so a write gives up one cycle
+  // after its count passes the limit
+  assign no_frame_expired_d = no_frame_q && state_q != LookupIdle && no_frame_cycles_q >= timeout_i;
+
   always_comb begin
     state_d           = state_q;
     reason_d          = reason_q;
@@ -85,10 +122,6 @@ module mtc_host_lookup
     ticks_d           = ticks_q;
     no_frame_d        = no_frame_q;
     no_frame_cycles_d = no_frame_cycles_q;
-    ok_o              = 1'b0;
-    job_o             = 1'b0;
-    fail_o            = 1'b0;
-    timeout_o         = 1'b0;
 
     if (no_frame_q && no_frame_cycles_q != '1) begin
       no_frame_cycles_d = no_frame_cycles_q + 32'd1;
@@ -105,50 +138,23 @@ module mtc_host_lookup
 
       LookupIssued: begin
         if (rsp_valid_i) begin
-          unique case (status_i)
-            MetaStatOk: begin
-              ok_o    = 1'b1;
-              state_d = LookupIdle;
-            end
-            MetaStatJob: begin
-              // A write never gets a job of its own
-              job_o   = !IsWrite;
-              fail_o  = IsWrite;
-              state_d = LookupIdle;
-            end
-            MetaStatRetry: begin
-              reason_d = reason_i;
-              ticks_d  = '0;
-              if (IsWrite && reason_i == RetryNoFrame) no_frame_d = 1'b1;
-              if (!IsWrite && reason_i == RetryMiss && (seen_q.job_mine || wake_now.job_mine)) begin
-                job_o   = 1'b1;
-                state_d = LookupIdle;
-              end else if (answer_woken) begin
-                state_d = LookupPending;
-              end else begin
-                state_d = LookupWaiting;
-              end
-            end
-            default: begin
-              fail_o  = 1'b1;
-              state_d = LookupIdle;
-            end
-          endcase
+          if (status_i == MetaStatRetry) begin
+            reason_d = reason_i;
+            ticks_d  = '0;
+            if (IsWrite && reason_i == RetryNoFrame) no_frame_d = 1'b1;
+            if (job_o) state_d = LookupIdle;
+            else if (answer_woken) state_d = LookupPending;
+            else state_d = LookupWaiting;
+          end else begin
+            state_d = LookupIdle;
+          end
         end
       end
 
       LookupWaiting: begin
         if (tick_i && ticks_q != 2'd2) ticks_d = ticks_q + 2'd1;
-        if (!IsWrite && reason_q == RetryMiss && wake_now.job_mine) begin
-          // The fill started a demand job for this read, which forwards its lines
-          job_o   = 1'b1;
-          state_d = LookupIdle;
-        end else if (IsWrite && reason_q == RetryNoFrame && no_frame_cycles_q >= timeout_i) begin
-          timeout_o = 1'b1;
-          state_d   = LookupIdle;
-        end else if (wait_woken || ticks_q == 2'd2) begin
-          state_d = LookupPending;
-        end
+        if (job_o || timeout_o) state_d = LookupIdle;
+        else if (wait_woken || ticks_q == 2'd2) state_d = LookupPending;
       end
 
       default: state_d = LookupIdle;
@@ -163,19 +169,21 @@ module mtc_host_lookup
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q           <= LookupIdle;
-      reason_q          <= RetryMiss;
-      seen_q            <= '0;
-      ticks_q           <= '0;
-      no_frame_q        <= 1'b0;
-      no_frame_cycles_q <= '0;
+      state_q            <= LookupIdle;
+      reason_q           <= RetryMiss;
+      seen_q             <= '0;
+      ticks_q            <= '0;
+      no_frame_q         <= 1'b0;
+      no_frame_cycles_q  <= '0;
+      no_frame_expired_q <= 1'b0;
     end else begin
-      state_q           <= state_d;
-      reason_q          <= reason_d;
-      seen_q            <= seen_d;
-      ticks_q           <= ticks_d;
-      no_frame_q        <= no_frame_d;
-      no_frame_cycles_q <= no_frame_cycles_d;
+      state_q            <= state_d;
+      reason_q           <= reason_d;
+      seen_q             <= seen_d;
+      ticks_q            <= ticks_d;
+      no_frame_q         <= no_frame_d;
+      no_frame_cycles_q  <= no_frame_cycles_d;
+      no_frame_expired_q <= no_frame_expired_d;
     end
   end
 

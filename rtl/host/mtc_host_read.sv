@@ -196,9 +196,24 @@ module mtc_host_read
   assign ar_ready_o = active_i && (!stage_valid_q || alloc);
   assign ar_taken = ar_valid_i && ar_ready_o;
 
-  // A disabled block answers SLVERR even outside the page count
-  assign alloc_decerr = cfg_i.enable && ({1'b0, stage_q.page} >= cfg_i.page_count);
-  assign alloc_disabled = !cfg_i.enable;
+  // The page count and enable are checked at the handshake, so the
+  // allocation cycle only reads two flops. A disabled block answers SLVERR
+  // even outside the page count.
+  logic stage_decerr_q;
+  logic stage_disabled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_decerr_q   <= 1'b0;
+      stage_disabled_q <= 1'b0;
+    end else if (ar_taken) begin
+      stage_decerr_q   <= cfg_i.enable && ({1'b0, decoded.page} >= cfg_i.page_count);
+      stage_disabled_q <= !cfg_i.enable;
+    end
+  end
+
+  assign alloc_decerr   = stage_decerr_q;
+  assign alloc_disabled = stage_disabled_q;
 
   // Older overlapping writes. The AR is compared with every write tracker in
   // its handshake cycle, and the staged set is kept up to date from then on,
@@ -705,7 +720,16 @@ module mtc_host_read
     assign looking[i]  = entry_q[i].state == RdLookup;
   end
 
-  assign done_o = data_done_now;
+  // Finished reads are told to the write side a cycle late, to keep near R
+  // beats and forwarded lines out of the write lookup start
+  logic [ReadTrackers-1:0] data_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) data_done_q <= '0;
+    else data_done_q <= data_done_now;
+  end
+
+  assign done_o = data_done_q;
 
   // Checks
   logic [$clog2(ReadTrackers+1)-1:0] busy_count;

@@ -165,15 +165,30 @@ module mtc_host_write
     end
   end
 
-  assign alloc          = stage_valid_q && tracker_free && !hold_i;
-  assign stage_valid_o  = stage_valid_q;
-  assign alloc_any_o    = alloc;
-  assign aw_ready_o     = active_i && (!stage_valid_q || alloc);
-  assign aw_taken       = aw_valid_i && aw_ready_o;
+  assign alloc         = stage_valid_q && tracker_free && !hold_i;
+  assign stage_valid_o = stage_valid_q;
+  assign alloc_any_o   = alloc;
+  assign aw_ready_o    = active_i && (!stage_valid_q || alloc);
+  assign aw_taken      = aw_valid_i && aw_ready_o;
 
-  // A disabled block answers SLVERR even outside the page count
-  assign alloc_decerr   = cfg_i.enable && ({1'b0, stage_q.page} >= cfg_i.page_count);
-  assign alloc_disabled = !cfg_i.enable;
+  // The page count and enable are checked at the handshake, so the
+  // allocation cycle only reads two flops. A disabled block answers SLVERR
+  // even outside the page count.
+  logic stage_decerr_q;
+  logic stage_disabled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_decerr_q   <= 1'b0;
+      stage_disabled_q <= 1'b0;
+    end else if (aw_taken) begin
+      stage_decerr_q   <= cfg_i.enable && ({1'b0, decoded.page} >= cfg_i.page_count);
+      stage_disabled_q <= !cfg_i.enable;
+    end
+  end
+
+  assign alloc_decerr   = stage_decerr_q;
+  assign alloc_disabled = stage_disabled_q;
 
   // Older overlapping reads and writes. The AW is compared with every tracker
   // in its handshake cycle, including a read or write allocated in that
@@ -672,7 +687,16 @@ module mtc_host_write
     assign frame_o[i]  = entry_q[i].frame;
   end
 
-  assign done_o = finished_now;
+  // Finished writes clear hazards a cycle late, to keep near B and lookup
+  // answers out of the lookup start of other trackers
+  logic [WriteTrackers-1:0] finished_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) finished_q <= '0;
+    else finished_q <= finished_now;
+  end
+
+  assign done_o = finished_q;
 
   // Checks
   logic [$clog2(WriteTrackers+1)-1:0] busy_count;
