@@ -30,6 +30,9 @@ def read_stat(folder):
     macros = {}
     for line in path.read_text().splitlines():
         fields = line.split()
+        # A hierarchical run lists every module and then the totals
+        if "design hierarchy" in line:
+            macros = {}
         if len(fields) == 3 and fields[2] == "cells":
             cells = int(fields[0])
         elif len(fields) == 3 and MACRO.match(fields[2]):
