@@ -116,26 +116,23 @@ decoder has no failing path (see decoder timing in the open weaknesses).
        ``src_rsp_o``, -20 ps
      - The arbiter selects the request combinationally from its inputs to
        the near-tier port, so the path is input to output.
-   * - ``mtc_host``, ``cfg_i`` to ``meta_req_o``, -1,050 ps, and the staged
-       write page to ``meta_req_o``, -147 ps
-     - Whether a fresh lookup goes out is decided in the allocation cycle,
-       after the page-count compare of the staged request (DECERR). The
-       compare is a 28-bit ripple chain behind the configuration port. The
-       second figure is from an OpenSTA run of the same netlist that reports
-       register-to-output paths alone. The configuration does not change in
-       operation, so making the DECERR decision at the handshake, or
-       registering the configuration in the host port, takes both paths out.
-       That change has not been made.
-   * - ``mtc_host``, ``cfg_i`` to the tracker, lookup and error queue flops,
-       up to -419 ps
-     - The same compare and the write wait timeout compare of each lookup
-       run from the configuration port, which carries the 40% input delay
-       of a unit port. The timing report lists its 2,000 worst endpoints,
-       1,991 of them from ``cfg_i``.
-   * - ``mtc_host``, ``fwd_i`` to the write tracker state and lookups,
-       -379 ps
-     - A forwarded line that completes a read clears the hazard of a waiting
-       write in the same cycle, through the line count compare of the read.
+   * - ``mtc_host``, ``u_read.alloc_seq_q`` to ``u_read.pending_page_o``,
+       ``pending_first_o`` and ``pending_last_o``, -270 ps, and to
+       ``u_read.ahead_q``, -32 ps
+     - The replay pick and the beat pick each compare the ages of all 64 read
+       trackers (the allocation count minus each tracker's sequence number),
+       and the replay pick then selects the request fields of the winner
+       before its register. Registering the pick and reading the fields a
+       cycle later would take the path out, at one more cycle for a replayed
+       read. The figures are from ``make synth MTC_UNIT=mtc_host
+       SYNTH_HIERARCHICAL=1``, which does not optimize across module
+       boundaries.
+   * - ``mtc_host``, ``fwd_i`` to the slot flags of ``u_read.u_data``
+       (``poisoned_q``, ``filled_o``, ``forwarded_q``), -142 to -130 ps
+     - The slot of a forwarded line is its tracker's slot base plus the line
+       offset, decoded to 64 slot flags in the cycle the line arrives, behind
+       the 40% input delay of a unit port. Registering the forwarded line
+       before the slot write would take it out.
 
 Open weaknesses
 ---------------
