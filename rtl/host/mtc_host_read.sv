@@ -88,10 +88,9 @@ module mtc_host_read
 
   // Fields fixed at allocation
   typedef struct packed {
-    host_txn_t         txn;
-    logic [LineW-1:0]  base;
-    logic [LineW-1:0]  start_slot;
-    logic [ReadTagW:0] seq;
+    host_txn_t        txn;
+    logic [LineW-1:0] base;
+    logic [LineW-1:0] start_slot;
   } rd_fixed_t;
 
   typedef struct packed {
@@ -146,7 +145,6 @@ module mtc_host_read
   logic     [ ReadTrackers-1:0] data_done_now;
   logic     [ ReadTrackers-1:0] looking;
   logic     [ ReadTrackers-1:0] lookup_pending;
-  logic     [       ReadTagW:0] alloc_seq_q;
 
   // Near AR
   logic                         near_push;
@@ -505,7 +503,6 @@ module mtc_host_read
       stage_deps_q     <= '0;
       stage_pred_q     <= 1'b0;
       stage_pred_tag_q <= '0;
-      alloc_seq_q      <= '0;
     end else begin
       entry_q          <= entry_d;
       stage_valid_q    <= ar_taken || (stage_valid_q && !alloc);
@@ -513,13 +510,11 @@ module mtc_host_read
       stage_pred_q     <= stage_pred_d;
       stage_pred_tag_q <= stage_pred_tag_d;
       if (ar_taken) stage_q <= decoded;
-      if (alloc) alloc_seq_q <= alloc_seq_q + 1'b1;
       for (int i = 0; i < ReadTrackers; i++) begin
         if (alloc && alloc_tag == ReadTagW'(i)) begin
           fixed_q[i].txn        <= stage_q;
           fixed_q[i].base       <= slot_base;
           fixed_q[i].start_slot <= slot_base + (stage_q.start - stage_q.first);
-          fixed_q[i].seq        <= alloc_seq_q;
         end
       end
     end
@@ -570,10 +565,22 @@ module mtc_host_read
 
   // R beats, oldest ready transaction first. Picking by age keeps the slot
   // ring draining in order, which a round robin over tracker numbers does not.
-  logic [ReadTrackers-1:0][ReadTagW:0] age;
+  // Ages count allocations since each tracker's own, kept in registers so
+  // the two oldest-first picks start from flops instead of subtractors
+  logic [ReadTrackers-1:0][ReadTagW:0] age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else if (alloc) begin
+      for (int i = 0; i < ReadTrackers; i++) begin
+        if (alloc_tag == ReadTagW'(i)) age_q[i] <= (ReadTagW + 1)'(1);
+        else age_q[i] <= age_q[i] + (ReadTagW + 1)'(1);
+      end
+    end
+  end
 
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_eligible
-    assign age[i] = alloc_seq_q - fixed_q[i].seq;
     assign r_eligible[i] = !entry_q[i].has_pred && !entry_q[i].started &&
                            ((entry_q[i].state == RdNoData) ||
                             ((entry_q[i].state == RdNear || entry_q[i].state == RdJob) &&
@@ -636,7 +643,7 @@ module mtc_host_read
       .AgeW(ReadTagW + 1)
   ) u_pick (
       .request_i(r_eligible),
-      .age_i    (age),
+      .age_i    (age_q),
       .valid_o  (oldest_valid),
       .index_o  (oldest_tag)
   );
@@ -666,9 +673,10 @@ module mtc_host_read
   assign pick_tag   = ahead_q ? ahead_tag_q : first_tag;
 
   // Replayed lookups go oldest first too, so near reads leave in about the
-  // order the ARs came. The pick is registered with its request fields. It
-  // leaves out the tracker it shows now, and a shown tracker that was issued
-  // in the cycle before is dropped at the output.
+  // order the ARs came. The pick is registered, and the request fields are
+  // read behind it, as a waiting tracker is never allocated. The pick leaves
+  // out the tracker it shows now, and a shown tracker that was issued in the
+  // cycle before is dropped at the output.
   logic [ReadTrackers-1:0] replay_request;
   logic                    replay_valid;
   logic [    ReadTagW-1:0] replay_tag;
@@ -685,7 +693,7 @@ module mtc_host_read
       .AgeW(ReadTagW + 1)
   ) u_pending_pick (
       .request_i(replay_request),
-      .age_i    (age),
+      .age_i    (age_q),
       .valid_o  (replay_valid),
       .index_o  (replay_tag)
   );
@@ -694,20 +702,17 @@ module mtc_host_read
     if (!rst_ni) begin
       pending_valid_q <= 1'b0;
       pending_tag_q   <= '0;
-      pending_page_o  <= '0;
-      pending_first_o <= '0;
-      pending_last_o  <= '0;
     end else begin
       pending_valid_q <= replay_valid;
       pending_tag_q   <= replay_tag;
-      pending_page_o  <= fixed_q[replay_tag].txn.page;
-      pending_first_o <= fixed_q[replay_tag].txn.first;
-      pending_last_o  <= fixed_q[replay_tag].txn.last;
     end
   end
 
   assign pending_valid_o = pending_valid_q && lookup_pending[pending_tag_q];
   assign pending_tag_o   = pending_tag_q;
+  assign pending_page_o  = fixed_q[pending_tag_q].txn.page;
+  assign pending_first_o = fixed_q[pending_tag_q].txn.first;
+  assign pending_last_o  = fixed_q[pending_tag_q].txn.last;
 
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_export
     assign released[i] = release_valid && release_tag == ReadTagW'(i);
