@@ -116,23 +116,18 @@ decoder has no failing path (see decoder timing in the open weaknesses).
        ``src_rsp_o``, -20 ps
      - The arbiter selects the request combinationally from its inputs to
        the near-tier port, so the path is input to output.
-   * - ``mtc_host``, ``u_read.alloc_seq_q`` to ``u_read.pending_page_o``,
-       ``pending_first_o`` and ``pending_last_o``, -270 ps, and to
-       ``u_read.ahead_q``, -32 ps
-     - The replay pick and the beat pick each compare the ages of all 64 read
-       trackers (the allocation count minus each tracker's sequence number),
-       and the replay pick then selects the request fields of the winner
-       before its register. Registering the pick and reading the fields a
-       cycle later would take the path out, at one more cycle for a replayed
-       read. The figures are from ``make synth MTC_UNIT=mtc_host
-       SYNTH_HIERARCHICAL=1``, which does not optimize across module
-       boundaries.
-   * - ``mtc_host``, ``fwd_i`` to the slot flags of ``u_read.u_data``
-       (``poisoned_q``, ``filled_o``, ``forwarded_q``), -142 to -130 ps
-     - The slot of a forwarded line is its tracker's slot base plus the line
-       offset, decoded to 64 slot flags in the cycle the line arrives, behind
-       the 40% input delay of a unit port. Registering the forwarded line
-       before the slot write would take it out.
+   * - ``mtc_host``, ``fwd_i`` to the read tracker state, -239 ps, to
+       ``u_read.done_o``, -135 ps, and to the slot flags of ``u_read.u_data``
+       (``poisoned_q``, ``filled_o``, ``forwarded_q``), -97 to -92 ps
+     - The tag of a forwarded line selects the first line, line count and
+       slot base of one of 64 read trackers, and the range check, the count
+       compare and the slot decode follow in the same cycle, behind the 40%
+       input delay of a unit port. Registering the forwarded line before it
+       is counted and written would take these paths out. The figures are
+       from ``make synth MTC_UNIT=mtc_host SYNTH_HIERARCHICAL=1``. In the
+       run before the read tracker ages were registered, the path to the
+       tracker state had +93 ps and the slot flags -142 ps, so the mapping
+       of this cone varies from run to run.
 
 Open weaknesses
 ---------------

@@ -146,7 +146,7 @@ models are in `syn/macros.v`.
 | `mtc_comp` | 125,377 | 32,161 | 64 `fakeregfile_128x64` | -151 | 103 | 682 s |
 | `mtc_alloc` | 99,294 | 12,680 | none | +7.5 | 0 | 499 s |
 | `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
-| `mtc_host` | 226,202 | 35,451 | 25 `fakeregfile_64x64` | -270 | 232 | 990 s |
+| `mtc_host` | 225,570 | 35,234 | 25 `fakeregfile_64x64` | -239 | 829 | 1,046 s |
 | `mtc_meta` | 65,980 | 63,549 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -43.6 | 3 | 598 s |
 | `mtc_top` | not finished | | | | | stopped at 3 hours |
 
@@ -170,12 +170,14 @@ input to an output of a unit has only 450 ps.
 
 The `mtc_host` row is from `make synth MTC_UNIT=mtc_host
 SYNTH_HIERARCHICAL=1`, which keeps module boundaries as the whole block is
-synthesized, and took 17 minutes wall. It was run after the configuration was
-registered in the host port, DECERR was decided at the handshake and finished
-trackers were made to clear hazards a cycle later. No path from `cfg_i` and
-none to `meta_req_o` fails any more (the worst path to `meta_req_o` has
-+101 ps), and `fwd_i` no longer reaches the write trackers. The remaining
-failing paths are inside the read side and are listed in the known issues.
+synthesized, and took 18 minutes wall. It was run after the configuration was
+registered in the host port, DECERR was decided at the handshake, finished
+trackers were made to clear hazards a cycle later and the read tracker ages
+were kept in registers. No path from `cfg_i` and none to `meta_req_o` fails
+any more (the worst path to `meta_req_o` has +147 ps), `fwd_i` no longer
+reaches the write trackers, and every register-to-register path passes. The
+remaining failing paths all start at `fwd_i` and are listed in the known
+issues.
 
 `make gates` simulates the netlist of `make synth` in Icarus with the ASAP7
 cell models, from X, through a cold start and checked host writes and reads
