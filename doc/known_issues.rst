@@ -114,26 +114,18 @@ decoder has no failing path (see decoder timing in the open weaknesses).
        wires to pins spread over a 186 um die. The timing repair cannot fix
        it. A register stage on the request side, or a grant registered one
        cycle ahead, is needed in the RTL.
-   * - ``mtc_host``, ``cfg_i`` to ``meta_req_o``, -1,050 ps, and the staged
-       write page to ``meta_req_o``, -147 ps
-     - Whether a fresh lookup goes out is decided in the allocation cycle,
-       after the page-count compare of the staged request (DECERR). The
-       compare is a 28-bit ripple chain behind the configuration port. The
-       second figure is from an OpenSTA run of the same netlist that reports
-       register-to-output paths alone. The configuration does not change in
-       operation, so making the DECERR decision at the handshake, or
-       registering the configuration in the host port, takes both paths out.
-       That change has not been made.
-   * - ``mtc_host``, ``cfg_i`` to the tracker, lookup and error queue flops,
-       up to -419 ps
-     - The same compare and the write wait timeout compare of each lookup
-       run from the configuration port, which carries the 40% input delay
-       of a unit port. The timing report lists its 2,000 worst endpoints,
-       1,991 of them from ``cfg_i``.
-   * - ``mtc_host``, ``fwd_i`` to the write tracker state and lookups,
-       -379 ps
-     - A forwarded line that completes a read clears the hazard of a waiting
-       write in the same cycle, through the line count compare of the read.
+   * - ``mtc_host``, ``fwd_i`` to the read tracker state, -239 ps, to
+       ``u_read.done_o``, -135 ps, and to the slot flags of ``u_read.u_data``
+       (``poisoned_q``, ``filled_o``, ``forwarded_q``), -97 to -92 ps
+     - The tag of a forwarded line selects the first line, line count and
+       slot base of one of 64 read trackers, and the range check, the count
+       compare and the slot decode follow in the same cycle, behind the 40%
+       input delay of a unit port. Registering the forwarded line before it
+       is counted and written would take these paths out. The figures are
+       from ``make synth MTC_UNIT=mtc_host SYNTH_HIERARCHICAL=1``. In the
+       run before the read tracker ages were registered, the path to the
+       tracker state had +93 ps and the slot flags -142 ps, so the mapping
+       of this cone varies from run to run.
 
 Open weaknesses
 ---------------
