@@ -35,6 +35,7 @@ module fv_migrate_job
   localparam logic [4:0] StIdle       = 5'd0;
   localparam logic [4:0] StCompress   = 5'd7;
   localparam logic [4:0] StUnlockWait = 5'd16;
+  localparam logic [4:0] StSlotWait   = 5'd17;
 
   meta_req_t   meta_req;
   alloc_req_t  alloc_req;
@@ -252,6 +253,7 @@ module fv_migrate_job
       if (compress_step) assume (stat_i.compress_done);
       if (ctl.far_write_req) assume (stat_i.far_write_done);
       assume (!stat_i.near_write_busy);
+      if (state_q == StSlotWait) assume (!stat_i.far_write_open && !stat_i.far_write_busy);
     end
   end
 
@@ -301,7 +303,7 @@ module fv_migrate_job
                          && err.syndrome[SectorW-1:0] == SectorW'(frame_q);
   assign retires_slot    = retire_taken && slot_owed_q
                          && err.syndrome[SectorW-1:0] == SectorW'(slot_sector_q);
-  assign job_ends        = ctl.active && state_q == StUnlockWait && meta_rsp_i.valid;
+  assign job_ends        = ctl.active && u_job.state_d == StIdle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,7 +378,7 @@ module fv_migrate_job
     if (rst_ni && ctl.active) begin
       // Every job ends within its bound: it stays fewer than Dwell cycles in
       // each state, and every step goes to a state of a higher encoding or
-      // ends the job, so a job ends within 17 times Dwell cycles of its start
+      // ends the job, so a job ends within 18 times Dwell cycles of its start
       assert (dwell_q < DwellW'(Dwell));
       if (u_job.state_d != state_q) assert (u_job.state_d > state_q || u_job.state_d == StIdle);
     end
@@ -391,7 +393,8 @@ module fv_migrate_job
       assert (unlocks_q <= 2'd1);
       if (job_ends) begin
         assert (unlocks_q == 2'd1);
-        assert (!frame_owed_q && !slot_owed_q && !old_frame_owed_q && !old_slot_owed_q);
+        assert (!frame_owed_q && !old_frame_owed_q && !old_slot_owed_q);
+        assert (!slot_owed_q || frees_slot || retires_slot);
       end
     end
   end

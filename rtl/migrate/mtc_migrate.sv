@@ -308,6 +308,7 @@ module mtc_migrate
   logic      [     Jobs-1:0]                 far_write_done;
   logic      [     Jobs-1:0]                 far_write_error;
   logic      [     Jobs-1:0]                 far_write_busy;
+  logic      [     Jobs-1:0]                 far_write_open;
   logic      [     Jobs-1:0]                 far_busy;
 
   assign background_start = job_start_i.valid && (job_start_i.kind inside {JobDemote, JobPromoteBg});
@@ -456,6 +457,7 @@ module mtc_migrate
       .write_done_o       (far_write_done),
       .write_error_o      (far_write_error),
       .write_busy_o       (far_write_busy),
+      .write_open_o       (far_write_open),
       .busy_o             (far_busy),
       .far_req_o          (far_req_o),
       .far_rsp_i          (far_rsp_i)
@@ -473,6 +475,7 @@ module mtc_migrate
       stat[j].far_write_done  = far_write_done[j];
       stat[j].far_write_error = far_write_error[j];
       stat[j].far_write_busy  = far_write_busy[j];
+      stat[j].far_write_open  = far_write_open[j];
       stat[j].near_write_busy = near_write_busy[j];
       stat[j].near_error      = near_error[j];
       stat[j].ids_busy        = near_busy[j] || far_busy[j];
@@ -738,7 +741,9 @@ module mtc_migrate
   `MTC_ASSERT(SlotHeldOnce, !slot_shared, clk_i, rst_ni)
 
   // Once its watchdog has fired a job winds down within a fixed number of
-  // cycles: an abort, its answers from the metadata unit and its frees
+  // cycles: an abort, its answers from the metadata unit and its frees. The
+  // bound ends at the unlock, because a demotion that left a far burst behind
+  // keeps its slot after that until the burst has its B.
   logic [Jobs-1:0][$clog2(WindDownCycles)-1:0] wind_down_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -746,7 +751,7 @@ module mtc_migrate
       wind_down_q <= '0;
     end else begin
       for (int j = 0; j < Jobs; j++) begin
-        if (!ctl[j].active || !ctl[j].timeout) wind_down_q[j] <= '0;
+        if (!ctl[j].active || !ctl[j].timeout || unlocking_q[j]) wind_down_q[j] <= '0;
         else if (wind_down_q[j] != '1) wind_down_q[j] <= wind_down_q[j] + 1'b1;
       end
     end

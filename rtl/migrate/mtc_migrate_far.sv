@@ -31,6 +31,7 @@ module mtc_migrate_far
     output logic [Jobs-1:0] write_done_o,
     output logic [Jobs-1:0] write_error_o,
     output logic [Jobs-1:0] write_busy_o,
+    output logic [Jobs-1:0] write_open_o,
     output logic [Jobs-1:0] busy_o,
 
     output far_req_t far_req_o,
@@ -379,6 +380,7 @@ module mtc_migrate_far
   always_comb begin
     for (int j = 0; j < Jobs; j++) begin
       write_busy_o[j] = (write_count_q[j] != '0);
+      write_open_o[j] = (write_state_q != WrIdle) && (writer_q == JobW'(j));
       busy_o[j]       = (write_count_q[j] != '0) || (read_count_q[j] != '0);
     end
   end

@@ -61,7 +61,8 @@ module mtc_migrate_job
     StFree,
     StReport,
     StUnlock,
-    StUnlockWait
+    StUnlockWait,
+    StSlotWait
   } state_e;
 
   localparam logic [JobW-1:0] SlotId = JobW'(Slot);
@@ -96,6 +97,7 @@ module mtc_migrate_job
   logic drain_sent_q, drain_sent_d;
   logic preempted_q, preempted_d;
   logic admitted_q, admitted_d;
+  logic parked_q, parked_d;
   mig_events_t               events;
 
   logic                      background;
@@ -104,6 +106,7 @@ module mtc_migrate_job
   logic                      meta_answer;
   logic                      alloc_answer;
   logic                      write_wait_over;
+  logic                      far_wait_over;
   logic         [ClassW-1:0] far_class;
   meta_fields_t              near_fields;
   meta_fields_t              quarantine_fields;
@@ -120,6 +123,7 @@ module mtc_migrate_job
   // An expired job still gives its frame writes a while to answer, so a
   // frame whose writes all end OKAY goes back through the free path
   assign write_wait_over = expired_q && (write_wait_q == WriteWaitW'(ExpiredWriteWaitCycles));
+  assign far_wait_over = expired_q && (write_wait_q >= WriteWaitW'(ExpiredFarWaitCycles));
 
   // Stored size class of a compressed stream
   assign far_class = ClassW'((length_q + StreamLenW'(SectorBytes - 1)) >> 9);
@@ -206,6 +210,7 @@ module mtc_migrate_job
     err_retire_d  = err_retire_q;
     drain_sent_d  = drain_sent_q;
     preempted_d   = preempted_q;
+    parked_d      = parked_q;
     events        = '0;
 
     unique case (state_q)
@@ -227,6 +232,7 @@ module mtc_migrate_job
           err_retire_d  = '0;
           drain_sent_d  = 1'b0;
           preempted_d   = 1'b0;
+          parked_d      = 1'b0;
           unique case (start_i.kind)
             JobDemote: begin
               frame_d = start_i.fields.frame;
@@ -412,6 +418,18 @@ module mtc_migrate_job
             commit_d = far_fields;
             state_d  = StMeta;
           end
+        end else if (far_wait_over && stat_i.far_write_open) begin
+          // The far port still owes an AW that stays valid until taken and
+          // the padded beats of every burst it opened. We report and unlock
+          // now, and the slot is freed or retired once the burst has its B.
+          err_main_d = report(ErrJobTimeout, page_q, kind_q, slot_sector_q, 1'b0);
+          parked_d   = 1'b1;
+          state_d    = StReport;
+        end else if (far_wait_over) begin
+          // Never taken up by the far port, so nothing reached the slot
+          free_a_d   = slot_free(slot_class_q, slot_sector_q);
+          err_main_d = report(ErrJobTimeout, page_q, kind_q, slot_sector_q, 1'b0);
+          state_d    = StFree;
         end
       end
 
@@ -469,7 +487,28 @@ module mtc_migrate_job
       end
 
       StUnlockWait: begin
-        if (meta_answer) state_d = StIdle;
+        if (meta_answer) state_d = parked_q ? StSlotWait : StIdle;
+      end
+
+      // The page is unlocked, and the slot waits for the burst left behind
+      StSlotWait: begin
+        if (free_a_q.valid) begin
+          if (free_gnt_i) begin
+            free_a_d.valid = 1'b0;
+            state_d        = StIdle;
+          end
+        end else if (err_retire_q.valid) begin
+          if (err_gnt_i) begin
+            err_retire_d.valid = 1'b0;
+            state_d            = StIdle;
+          end
+        end else if (!stat_i.far_write_open && !stat_i.far_write_busy) begin
+          if (stat_i.far_write_error) begin
+            err_retire_d = report(ErrRetired, page_q, kind_q, slot_sector_q, 1'b0);
+          end else begin
+            free_a_d = slot_free(slot_class_q, slot_sector_q);
+          end
+        end
       end
 
       default: state_d = StIdle;
@@ -540,6 +579,7 @@ module mtc_migrate_job
       drain_sent_q  <= 1'b0;
       preempted_q   <= 1'b0;
       admitted_q    <= 1'b0;
+      parked_q      <= 1'b0;
     end else begin
       state_q       <= state_d;
       kind_q        <= kind_d;
@@ -570,6 +610,7 @@ module mtc_migrate_job
       drain_sent_q  <= drain_sent_d;
       preempted_q   <= preempted_d;
       admitted_q    <= admitted_d;
+      parked_q      <= parked_d;
     end
   end
 
@@ -595,11 +636,13 @@ module mtc_migrate_job
   always_comb begin
     free_o = '0;
     if (state_q == StFree) free_o = free_a_q.valid ? free_a_q : free_b_q;
+    if (state_q == StSlotWait) free_o = free_a_q;
   end
 
   always_comb begin
     err_o = '0;
     if (state_q == StReport) err_o = err_main_q.valid ? err_main_q : err_retire_q;
+    if (state_q == StSlotWait) err_o = err_retire_q;
   end
 
   assign events_o = events;
@@ -685,7 +728,7 @@ module mtc_migrate_job
                          && free_o.location == SectorW'(old_q.frame);
   assign frees_old_slot  = free_taken && own_old_slot_q && free_o.size_class == old_q.size_class
                          && free_o.location == old_q.sector;
-  assign job_ends = state_q == StUnlockWait && meta_answer;
+  assign job_ends = (state_q != StIdle) && (state_d == StIdle);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -727,7 +770,7 @@ module mtc_migrate_job
               free_taken |-> frees_frame || frees_slot || frees_old_frame || frees_old_slot, clk_i,
               rst_ni)
   `MTC_ASSERT(NothingHeldAtEnd,
-              job_ends |-> !own_frame_q && !own_slot_q && !own_old_frame_q && !own_old_slot_q,
+              job_ends |=> !own_frame_q && !own_slot_q && !own_old_frame_q && !own_old_slot_q,
               clk_i, rst_ni)
   `MTC_ASSERT(UnlockOnce, job_ends |-> unlocks_q == 2'd1, clk_i, rst_ni)
 

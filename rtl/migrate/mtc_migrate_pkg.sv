@@ -42,6 +42,10 @@ package mtc_migrate_pkg;
   // frame writes before it retires the frame
   localparam int unsigned ExpiredWriteWaitCycles = WindDownCycles / 2;
 
+  // Cycles after its watchdog fires that a demotion still waits for the far
+  // port to close its burst before it leaves the burst behind
+  localparam int unsigned ExpiredFarWaitCycles = 256;
+
   // What a job slot asks of the shared datapath
   typedef struct packed {
     logic                  active;
@@ -79,6 +83,7 @@ package mtc_migrate_pkg;
     logic      far_write_done;
     logic      far_write_error;
     logic      far_write_busy;
+    logic      far_write_open;
     logic      near_write_busy;
     logic      near_error;
     logic      ids_busy;
