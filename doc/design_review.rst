@@ -534,10 +534,13 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        assertion fires 5,595 cycles after the first frame read, and with
        ``+timeout=4096`` (the reset value) it fires after 8,191 cycles.
      - minor
-     - None yet. A demotion past its watchdog while its far AW waits should
-       end with ``JOB_TIMEOUT`` and leave the slot to be retired when the
-       burst completes. The test stays in the suite as a known failure.
-     - ``top_review3_second_watchdog`` (known)
+     - Fixed: a demotion whose far port has not closed its burst 256 cycles
+       after the watchdog logs ``JOB_TIMEOUT`` and unlocks its page, which
+       stays NEAR. The far port keeps the AW valid and pads the opened
+       bursts, and the job slot frees the new slot once the B is back OKAY
+       (or retires it after an error). The compressor is released when the
+       job gives up, so the next demotion moves up.
+     - ``top_review3_second_watchdog`` (passes)
    * - R5-10
      - Twenty class-1 pages are dry while the class has two slots (pages 2
        to 21, after pages 0 and 1 took the slots). Pages 2 to 17 are

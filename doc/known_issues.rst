@@ -59,11 +59,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_review3_second_watchdog``
-     - A demotion whose far AW waits for AWREADY does not end at its
-       watchdog, so the migration engine's ``JobEndsWithinBound`` assertion
-       fires ``JOB_TIMEOUT`` plus 4,095 cycles after its frame read when far
-       AWREADY stays low that long (design review row R5-9).
    * - ``top_review3_dry_overflow``
      - With 20 dry class-1 pages, 17 of them are compressed once and then
        passed over by the sweep, one more than the dry page table's 16

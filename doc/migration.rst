@@ -120,6 +120,39 @@ or its watchdog), it ends at once with its error, and the compressor is
 flushed only when the first demotion releases it. The first stream is never
 cut short by the job behind it.
 
+Demotions that time out on the far port
+---------------------------------------
+
+Once a demotion's watchdog fires, the far port stops taking the stream from
+the compressor and opens no further burst. It still owes the far tier what
+AXI does not let it take back: an AW that is already valid stays valid until
+it is taken, and every burst with an AW gets all its beats, sent without
+strobes. The job gives the far port 256 cycles after the watchdog to close
+its bursts. If they close in time, the job ends with ``JOB_TIMEOUT`` and the
+new slot is freed when no B is outstanding, or retired when one is
+outstanding or came back with an error.
+
+If the far port is still on the job's burst after those 256 cycles (its AW
+still waits for AWREADY, for example), the job logs ``JOB_TIMEOUT`` and
+unlocks the page, which stays NEAR with its frame. The job slot keeps the new
+slot until the far port has closed the burst and its B is back, and then
+frees it if every B was OKAY or retires it otherwise. The job slot is not
+offered for a new job before that. A demotion that the far port never took
+up, because it was still busy with such a burst, frees its slot and ends at
+the same point. Note that the 4,096-cycle wind-down bound after the watchdog
+(``JobEndsWithinBound``) runs up to the unlock, and the wait for the B comes
+after it.
+
+The compressor is released when the job gives up, so the demotion behind it
+moves up while the padded burst is still out, and it gives up in the same way
+if the far port is still busy past its own watchdog. For example, with
+``JOB_TIMEOUT`` 1,500 and far AWREADY held low for 6,000 cycles from the
+first frame read, the first demotion's ``JOB_TIMEOUT`` is in the log 1,825
+cycles after its frame read and the second one's 1,826 cycles after its own
+(the test polls the log every 50 cycles). Every page reads back intact once
+AWREADY returns, and the allocator audit finds no slot lost (``make test``,
+``top_review3_second_watchdog``).
+
 Bandwidth cap
 -------------
 

@@ -299,7 +299,7 @@ A failed, undecided or timed-out proof fails the target, except one marked
    * - ``migrate_job_bound``
      - every job ends within its bound: it stays fewer than 8 cycles in each
        state and every step goes to a state of a higher encoding or ends the
-       job, so it ends within 136 cycles of its start
+       job, so it ends within 144 cycles of its start
      - one job slot, watchdog of 3 cycles
      - abc pdr
      - unbounded
@@ -427,7 +427,8 @@ The assumptions, each a contract of a neighbouring unit:
 * ``migrate_job_bound`` and ``migrate_job_owner``: the metadata unit, the
   allocator and the drain query answer exactly two cycles after their grant,
   every grant comes within two cycles, and each datapath step and the frame
-  writes finish within four cycles. A job starts only in an idle slot and from the page state its lock
+  writes finish within four cycles, as does a far burst that a demotion left
+  behind when its watchdog fired. A job starts only in an idle slot and from the page state its lock
   was taken for. An unconditional commit succeeds, because the job holds the
   lock. A compressed page that is neither zero nor incompressible is 1 to
   3,584 bytes long.
