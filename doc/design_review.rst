@@ -540,7 +540,8 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        bursts, and the job slot frees the new slot once the B is back OKAY
        (or retires it after an error). The compressor is released when the
        job gives up, so the next demotion moves up.
-     - ``top_review3_second_watchdog`` (passes)
+     - ``top_review3_second_watchdog`` (passes),
+       ``top_review3_second_watchdog_slverr``
    * - R5-10
      - Twenty class-1 pages are dry while the class has two slots (pages 2
        to 21, after pages 0 and 1 took the slots). Pages 2 to 17 are

@@ -151,7 +151,9 @@ first frame read, the first demotion's ``JOB_TIMEOUT`` is in the log 1,825
 cycles after its frame read and the second one's 1,826 cycles after its own
 (the test polls the log every 50 cycles). Every page reads back intact once
 AWREADY returns, and the allocator audit finds no slot lost (``make test``,
-``top_review3_second_watchdog``).
+``top_review3_second_watchdog``). When the B of the burst left behind answers
+SLVERR, the first slot is retired instead and logged once
+(``top_review3_second_watchdog_slverr``).
 
 Bandwidth cap
 -------------

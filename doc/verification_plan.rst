@@ -157,6 +157,8 @@ models.
      - the dropped demotions are counted in ``EMPTY_RING``, the pages stay NEAR and read back, every slot of both classes is used, and the sweep fills the slots again once promotions free them
    * - demotions of 16 compressible pages while the far tier holds AWREADY low for 3,000 cycles from the first frame read
      - a second demotion reads its frame during the stall, every demotion commits within ``JOB_TIMEOUT`` of its frame read, and no error is logged
+   * - ``JOB_TIMEOUT`` 1,500 with far AWREADY held low for 6,000 cycles from the first frame read, once with every B OKAY and once with a SLVERR on the B of the burst the first demotion left behind
+     - both demotions log ``JOB_TIMEOUT`` within 400 cycles past their own ``JOB_TIMEOUT``, every log entry is ``JOB_TIMEOUT`` except one retire of the first slot after the SLVERR, and every page reads back
    * - rings restored with a repeated slot, indices past the region and above the bump pointer, a word with bits 31:29 set and a slot that a page owns, and two FAR entries naming one slot
      - each fault is logged once with its code and slot and the slot is dropped, and after a save the rings, the bitmap and the table give no slot to two owners
    * - a background-heavy load at several ``BW_BYTES`` and ``BW_BURST`` settings, zero included, with demand reads in the same run

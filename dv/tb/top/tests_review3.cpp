@@ -231,6 +231,18 @@ TOP_TEST(review3_second_watchdog) {
       if (entry.code == MTC_ERR_JOB_TIMEOUT && !reported.count(entry.page)) reported[entry.page] = bench.cycle;
     }
   }
+  // With +write_slverr=1 the first far write after the hold answers SLVERR,
+  // which is the burst the first demotion left behind
+  const bool write_slverr = bench.args.num("write_slverr", 0) != 0;
+  if (write_slverr) {
+    MemFault fault;
+    fault.on_read = false;
+    fault.on_write = true;
+    fault.low = 0;
+    fault.high = ~0ULL;
+    fault.count = 1;
+    bench.far.faults.push_back(fault);
+  }
   bench.far.hold_aw = false;
   bench.run_until([&] { return read_counter(bench, MTC_CNT_DEMOTION) > 0; }, 30000,
                   "a demotion to commit once far AW is released");
@@ -258,9 +270,17 @@ TOP_TEST(review3_second_watchdog) {
       TB_CHECK(reported[page] <= grant + timeout + 400, "page %llu reported its watchdog %llu cycles after its grant",
                (unsigned long long)page, (unsigned long long)(reported[page] - grant));
   }
-  for (auto& entry : entries)
-    TB_CHECK(entry.code == MTC_ERR_JOB_TIMEOUT && !entry.quarantined, "log code %u page %#llx quarantined %d",
-             entry.code, (unsigned long long)entry.page, entry.quarantined);
+  unsigned retired = 0;
+  for (auto& entry : entries) {
+    bool expected_retire = write_slverr && entry.code == MTC_ERR_RETIRED && entry.page == handover.first();
+    if (expected_retire) retired++;
+    TB_CHECK((entry.code == MTC_ERR_JOB_TIMEOUT || expected_retire) && !entry.quarantined,
+             "log code %u page %#llx quarantined %d", entry.code, (unsigned long long)entry.page, entry.quarantined);
+  }
+  // The slot left behind is freed after an OKAY B and retired after a SLVERR
+  TB_CHECK(retired == (write_slverr ? 1u : 0u), "%u retire reports for the first page's slot", retired);
+  TB_CHECK(counters[MTC_CNT_RETIRED] == retired, "RETIRED counter %u, %u retire reports", counters[MTC_CNT_RETIRED],
+           retired);
   bench.audit();
   read_back(bench, handover.pages);
   bench.audit();
