@@ -157,6 +157,8 @@ models.
      - the dropped demotions are counted in ``EMPTY_RING``, the pages stay NEAR and read back, every slot of both classes is used, and the sweep fills the slots again once promotions free them
    * - demotions of 16 compressible pages while the far tier holds AWREADY low for 3,000 cycles from the first frame read
      - a second demotion reads its frame during the stall, every demotion commits within ``JOB_TIMEOUT`` of its frame read, and no error is logged
+   * - ``JOB_TIMEOUT`` 1,500 with far AWREADY held low for 6,000 cycles from the first frame read, once with every B OKAY and once with a SLVERR on the B of the burst the first demotion left behind
+     - both demotions log ``JOB_TIMEOUT`` within 400 cycles past their own ``JOB_TIMEOUT``, every log entry is ``JOB_TIMEOUT`` except one retire of the first slot after the SLVERR, and every page reads back
    * - rings restored with a repeated slot, indices past the region and above the bump pointer, a word with bits 31:29 set and a slot that a page owns, and two FAR entries naming one slot
      - each fault is logged once with its code and slot and the slot is dropped, and after a save the rings, the bitmap and the table give no slot to two owners
    * - a background-heavy load at several ``BW_BYTES`` and ``BW_BURST`` settings, zero included, with demand reads in the same run
@@ -299,7 +301,7 @@ A failed, undecided or timed-out proof fails the target, except one marked
    * - ``migrate_job_bound``
      - every job ends within its bound: it stays fewer than 8 cycles in each
        state and every step goes to a state of a higher encoding or ends the
-       job, so it ends within 136 cycles of its start
+       job, so it ends within 144 cycles of its start
      - one job slot, watchdog of 3 cycles
      - abc pdr
      - unbounded
@@ -427,7 +429,8 @@ The assumptions, each a contract of a neighbouring unit:
 * ``migrate_job_bound`` and ``migrate_job_owner``: the metadata unit, the
   allocator and the drain query answer exactly two cycles after their grant,
   every grant comes within two cycles, and each datapath step and the frame
-  writes finish within four cycles. A job starts only in an idle slot and from the page state its lock
+  writes finish within four cycles, as does a far burst that a demotion left
+  behind when its watchdog fired. A job starts only in an idle slot and from the page state its lock
   was taken for. An unconditional commit succeeds, because the job holds the
   lock. A compressed page that is neither zero nor incompressible is 1 to
   3,584 bytes long.
