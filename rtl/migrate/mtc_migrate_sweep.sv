@@ -37,6 +37,8 @@ module mtc_migrate_sweep
   localparam int unsigned MissSlotW = $clog2(MissSlots);
   localparam int unsigned DryEntries = 16;
   localparam int unsigned DryPickW = $clog2(DryEntries);
+  localparam int unsigned PendingEntries = MaxBackgroundJobs + 1;
+  localparam int unsigned PendingPickW = $clog2(PendingEntries);
 
   typedef enum logic [2:0] {
     SwWait,
@@ -47,48 +49,62 @@ module mtc_migrate_sweep
     SwLockWait
   } sweep_state_e;
 
-  sweep_state_e                              state_q;
-  logic         [     PageW-1:0]             hand_q;
-  logic         [     PageW-1:0]             page_q;
-  logic                                      revisiting_q;
-  logic         [          15:0]             interval_q;
-  logic                                      enabled_q;
-  page_state_e                               expect_q;
-  job_kind_e                                 kind_q;
-  logic         [ MissSlots-1:0]             miss_valid_q;
-  logic         [ MissSlots-1:0]             miss_filled_q;
-  logic         [ MissSlots-1:0][ PageW-1:0] miss_page_q;
-  logic         [ MissSlots-1:0][      15:0] miss_timer_q;
+  sweep_state_e                                  state_q;
+  logic         [         PageW-1:0]             hand_q;
+  logic         [         PageW-1:0]             page_q;
+  logic                                          revisiting_q;
+  logic         [              15:0]             interval_q;
+  logic                                          enabled_q;
+  page_state_e                                   expect_q;
+  job_kind_e                                     kind_q;
+  logic         [     MissSlots-1:0]             miss_valid_q;
+  logic         [     MissSlots-1:0]             miss_filled_q;
+  logic         [     MissSlots-1:0][ PageW-1:0] miss_page_q;
+  logic         [     MissSlots-1:0][      15:0] miss_timer_q;
 
-  logic                                      running;
-  logic                                      demote;
-  logic                                      promote;
-  logic         [       PageW:0]             next_hand;
-  logic         [     PageW-1:0]             hand_wrapped;
-  logic                                      missed;
-  logic                                      step;
-  logic                                      revisit_found;
-  logic         [ MissSlotW-1:0]             revisit_slot;
-  logic                                      miss_full;
-  logic         [ MissSlotW-1:0]             free_slot;
-  meta_fields_t                              seen;
+  logic                                          running;
+  logic                                          demote;
+  logic                                          promote;
+  logic         [           PageW:0]             next_hand;
+  logic         [         PageW-1:0]             hand_wrapped;
+  logic                                          missed;
+  logic                                          step;
+  logic                                          revisit_found;
+  logic         [     MissSlotW-1:0]             revisit_slot;
+  logic                                          miss_full;
+  logic         [     MissSlotW-1:0]             free_slot;
+  meta_fields_t                                  seen;
 
   // Dry pages, each with its class. A page is entered only while an entry is
   // free, so with more dry pages than entries the rest are tried on every turn.
-  logic         [DryEntries-1:0]             dry_valid_q;
-  logic         [DryEntries-1:0][ PageW-1:0] dry_page_q;
-  logic         [DryEntries-1:0][ClassW-1:0] dry_class_q;
-  logic                                      dry_skip_q;
-  logic         [DryEntries-1:0]             dry_hit;
-  logic         [DryEntries-1:0]             dry_known;
-  logic                                      dry_free_found;
-  logic         [  DryPickW-1:0]             dry_free;
-  logic         [           2:0]             refill_q;
-  logic         [           2:0][ClassW-1:0] refill_class_q;
-  logic                                      chosen;
-  logic                                      advance;
-  logic                                      wrap;
-  logic                                      peek_used;
+  logic         [    DryEntries-1:0]             dry_valid_q;
+  logic         [    DryEntries-1:0][ PageW-1:0] dry_page_q;
+  logic         [    DryEntries-1:0][ClassW-1:0] dry_class_q;
+  logic                                          dry_skip_q;
+  logic         [    DryEntries-1:0]             dry_hit;
+  logic         [    DryEntries-1:0]             dry_known;
+  logic                                          dry_free_found;
+  logic         [      DryPickW-1:0]             dry_free;
+  logic         [               2:0]             refill_q;
+  logic         [               2:0][ClassW-1:0] refill_class_q;
+  logic                                          chosen;
+  logic                                          advance;
+  logic                                          wrap;
+  logic                                          peek_used;
+  logic                                          held;
+  logic                                          held_q;
+  logic                                          dry_enter;
+
+  // Demotions locked by the sweep and not yet unlocked. A peek of a locked
+  // page still clears its reference bit, so we note the use here and keep
+  // the page out of the table when its demotion comes back dry.
+  logic         [PendingEntries-1:0]             pending_valid_q;
+  logic         [PendingEntries-1:0][ PageW-1:0] pending_page_q;
+  logic         [PendingEntries-1:0]             pending_used_q;
+  logic         [PendingEntries-1:0]             pending_dry_used;
+  logic                                          pending_free_found;
+  logic         [  PendingPickW-1:0]             pending_free;
+  logic                                          locked_demote;
 
   always_comb begin
     dry_free_found = 1'b0;
@@ -105,6 +121,46 @@ module mtc_migrate_sweep
 
   assign peek_used = (state_q == SwPeekWait) && meta_rsp_i.valid &&
                      (meta_rsp_i.status == MetaStatOk) && seen.referenced;
+
+  // Pending demotions
+  assign locked_demote = (state_q == SwLockWait) && meta_rsp_i.valid &&
+                         (meta_rsp_i.status == MetaStatOk) && (kind_q == JobDemote);
+
+  always_comb begin
+    pending_free_found = 1'b0;
+    pending_free       = '0;
+    for (int i = PendingEntries - 1; i >= 0; i--) begin
+      pending_dry_used[i] = pending_valid_q[i] && (pending_page_q[i] == dry_page_i) &&
+                            pending_used_q[i];
+      if (!pending_valid_q[i]) begin
+        pending_free_found = 1'b1;
+        pending_free       = PendingPickW'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_valid_q <= '0;
+      pending_page_q  <= '0;
+      pending_used_q  <= '0;
+    end else if (!running) begin
+      pending_valid_q <= '0;
+    end else begin
+      for (int i = 0; i < PendingEntries; i++) begin
+        if (peek_used && pending_page_q[i] == page_q) pending_used_q[i] <= 1'b1;
+        if (meta_wake_i.unlock_valid && pending_page_q[i] == meta_wake_i.unlock_page) begin
+          pending_valid_q[i] <= 1'b0;
+        end
+      end
+
+      if (locked_demote && pending_free_found) begin
+        pending_valid_q[pending_free] <= 1'b1;
+        pending_page_q[pending_free]  <= page_q;
+        pending_used_q[pending_free]  <= 1'b0;
+      end
+    end
+  end
 
   // The allocator may answer empty for a class while one of its frees is
   // still in flight, so a refill clears the class three cycles late and
@@ -131,25 +187,39 @@ module mtc_migrate_sweep
     end else begin
       dry_skip_q <= |dry_hit;
 
-      // A page is not entered in the cycle its class is cleared
-      if (dry_i && dry_known == '0 && dry_free_found &&
-          !(refill_q[2] && refill_class_q[2] == dry_class_i)) begin
+      for (int i = 0; i < DryEntries; i++) begin
+        if (peek_used && dry_hit[i]) dry_valid_q[i] <= 1'b0;
+        if (dry_valid_q[i] && refill_q[2] && dry_class_q[i] == refill_class_q[2]) begin
+          dry_valid_q[i] <= 1'b0;
+        end
+      end
+
+      if (dry_enter) begin
         dry_valid_q[dry_free] <= 1'b1;
         dry_page_q[dry_free]  <= dry_page_i;
         dry_class_q[dry_free] <= dry_class_i;
       end
-
-      for (int i = 0; i < DryEntries; i++) begin
-        if (peek_used && dry_hit[i]) dry_valid_q[i] <= 1'b0;
-        if (refill_q[2] && dry_class_q[i] == refill_class_q[2]) dry_valid_q[i] <= 1'b0;
-      end
     end
   end
 
-  // The hand moves on after every step that is not a revisit
+  // A page is not entered in the cycle its class is cleared, nor when it was
+  // used while its demotion ran
+  assign dry_enter = dry_i && dry_known == '0 && dry_free_found &&
+                     !(refill_q[2] && refill_class_q[2] == dry_class_i) &&
+                     pending_dry_used == '0 && !(peek_used && page_q == dry_page_i);
+
+  // The hand stays on a candidate while every background job is taken. Moving
+  // on would let the pages just ahead of it take the jobs on every turn and
+  // starve the pages behind them.
   assign chosen = (meta_rsp_i.status == MetaStatOk) && running && !background_full_i &&
                   (demote || promote);
-  assign advance = !revisiting_q && (((state_q == SwPeekWait) && meta_rsp_i.valid && !chosen) ||
+  assign held = (state_q == SwPeekWait) && meta_rsp_i.valid && !revisiting_q &&
+                (meta_rsp_i.status == MetaStatOk) && running && background_full_i &&
+                (demote || promote);
+
+  // The hand moves on after every step that is not a revisit
+  assign advance = !revisiting_q && (((state_q == SwPeekWait) && meta_rsp_i.valid && !chosen &&
+                                      !held) ||
                                      ((state_q == SwReserve) && !running) ||
                                      ((state_q == SwLockWait) && meta_rsp_i.valid));
 
@@ -187,7 +257,14 @@ module mtc_migrate_sweep
                   (meta_rsp_i.status == MetaStatRetry) && (meta_rsp_i.reason == RetryMiss) &&
                   !revisiting_q;
   assign step = (state_q == SwWait) && running && enabled_q &&
-                (interval_q >= cfg_i.sweep_interval) && (revisit_found || !miss_full);
+                (interval_q >= cfg_i.sweep_interval) && (revisit_found || !miss_full) &&
+                !(held_q && background_full_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_q <= 1'b0;
+    else if (!running || step) held_q <= 1'b0;
+    else if (held) held_q <= 1'b1;
+  end
 
   // A fill that lands while the peek's answer is still on its way counts
   logic peek_filled_q;
@@ -322,6 +399,8 @@ module mtc_migrate_sweep
   `MTC_ASSERT(SweepAnswerExpected, meta_rsp_i.valid |-> state_q inside {SwPeekWait, SwLockWait},
               clk_i, rst_ni)
   `MTC_ASSERT(MissSlotFree, missed |-> !miss_full, clk_i, rst_ni)
+  `MTC_ASSERT(DryPageOnce, $onehot0(dry_hit), clk_i, rst_ni)
+  `MTC_ASSERT(PendingSlotFree, locked_demote |-> pending_free_found, clk_i, rst_ni)
   `MTC_ASSERT(PageInRange, state_q == SwPeek |-> PageCountW'(page_q) < cfg_i.page_count, clk_i,
               rst_ni)
 
