@@ -546,8 +546,12 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        compressed again in the rest of the 40,000-cycle phase, so 17 pages
        are passed over by a table of 16 entries. No data is lost.
      - minor
-     - None yet. The test stays in the suite as a known failure.
-     - ``top_review3_dry_overflow`` (known)
+     - Fixed: the table held 16 pages as intended. While all three
+       background jobs were busy the hand moved past a candidate, so on
+       every turn pages 18 to 20 took the jobs and page 21 found none. The
+       hand now stays on a candidate until a background job ends, and the
+       test sees 16 pages compressed once and 4 on every turn.
+     - ``top_review3_dry_overflow``
    * - R5-11
      - A dry page rewritten by the host so that it packs to class 3 is
        demoted FAR in class 3, and after the sweep is stopped and restarted
@@ -571,6 +575,9 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        leave the table when the sweep finds it referenced and be compressed
        on the next turn.
      - minor
-     - None yet. The page stays NEAR with its data. The test stays in the
-       suite as a known failure.
-     - ``top_review3_dry_free_race`` (known)
+     - Fixed: the host read page 2 while its own demotion was running, and
+       the sweep's peek of the locked page cleared the reference bit before
+       the demotion ended at ``EMPTY_RING`` and entered the page. The sweep
+       now keeps the pages of its locked demotions until their unlock and
+       does not enter one that a peek found referenced.
+     - ``top_review3_dry_free_race``

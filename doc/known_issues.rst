@@ -81,16 +81,6 @@ Failing tests
        watchdog, so the migration engine's ``JobEndsWithinBound`` assertion
        fires ``JOB_TIMEOUT`` plus 4,095 cycles after its frame read when far
        AWREADY stays low that long (design review row R5-9).
-   * - ``top_review3_dry_overflow``
-     - With 20 dry class-1 pages, 17 of them are compressed once and then
-       passed over by the sweep, one more than the dry page table's 16
-       entries, and only three are tried again on every turn (design review
-       row R5-10).
-   * - ``top_review3_dry_free_race``
-     - In round 3 a dry class-1 page that the host has read, and whose
-       referenced flag the sweep has cleared, is not compressed again in
-       40,000 cycles, although a referenced page should leave the dry page
-       table. A restart of the sweep releases it (design review row R5-12).
 
 Failing timing paths
 --------------------
@@ -185,10 +175,10 @@ Open weaknesses
        mapping moves it by some 30 ps. The unit has not been placed.
    * - Dry page table
      - The sweep remembers at most 16 dry pages. Beyond that, the pages
-       left out are compressed again on every turn that reaches them, and
-       with three background jobs busy the hand can still pass over pages of
-       other classes while it waits for a job slot. The table has been
-       exercised only by ``top_empty_ring_storm`` with 128 pages.
+       left out are compressed again on every turn that reaches them and
+       keep the background jobs from the pages of other classes. The table
+       has been exercised by ``top_empty_ring_storm`` and the dry page tests
+       of the design review with 128 pages.
    * - Compressor drops
      - The match finder drops hits while it trails the scan, which costs
        compression on dense pages. It also takes no more matches once the

@@ -214,6 +214,14 @@ class-1 page is compressed once and then passed over, so the background jobs
 go to the class-2 pages on the next turn. When a promotion frees a class-1
 slot, all class-1 pages become candidates again.
 
+A page can also be used while its own demotion is still running. The hand
+may come round to it in that time, and the peek clears the reference bit of
+a locked page as well, so the use would be gone by the time the page is
+entered. The sweep therefore remembers the pages of the demotions it has
+locked until their unlock, and marks a page that a peek finds referenced. A
+marked page is not entered when its demotion ends at ``EMPTY_RING`` and is
+compressed again on the next turn.
+
 A free that reaches the allocator while a request of the same class is being
 answered may not be counted in that answer. The sweep therefore applies a
 freed slot to the table three cycles late, so it always removes a page
@@ -221,6 +229,13 @@ entered by such an answer. With more than 16 dry pages the pages left out
 are tried again each time the hand reaches them, as without the table. The
 table only decides which pages the sweep picks. A started demotion ends as
 before.
+
+While all three background jobs are busy, the hand stays on the candidate it
+has found and peeks it again when a job ends. If it moved on, the candidates
+just ahead of it would take the jobs on every turn and the ones behind them
+would never be started. For example, with 20 dry class-1 pages, 16 are
+entered and the other four are compressed on every turn, not only the three
+that happen to find a free job.
 
 The commit of a demotion is one conditional metadata operation. A host write
 that reaches the page before it sets the abort flag, and the commit then
