@@ -257,12 +257,12 @@ module mtc_migrate_sweep
                   (meta_rsp_i.status == MetaStatRetry) && (meta_rsp_i.reason == RetryMiss) &&
                   !revisiting_q;
   assign step = (state_q == SwWait) && running && enabled_q &&
-                (interval_q >= cfg_i.sweep_interval) && (revisit_found || !miss_full) &&
-                !(held_q && background_full_i);
+                (interval_q >= cfg_i.sweep_interval) &&
+                (revisit_found || (!miss_full && !(held_q && background_full_i)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) held_q <= 1'b0;
-    else if (!running || step) held_q <= 1'b0;
+    else if (!running || (step && !revisit_found)) held_q <= 1'b0;
     else if (held) held_q <= 1'b1;
   end
 

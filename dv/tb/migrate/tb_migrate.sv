@@ -139,8 +139,17 @@ module tb_migrate;
   logic first_miss[int];
   int   revisit_worst = 0;
 
+  // Unlocks are woken like the metadata unit does, two cycles after the request
+  int unlock_pages[$];
+  int unlock_due  [$];
+
   always @(posedge clk) begin
     meta_wake <= '0;
+    if (unlock_pages.size() != 0 && unlock_due[0] <= cycle) begin
+      meta_wake.unlock_valid <= 1'b1;
+      meta_wake.unlock_page  <= PageW'(unlock_pages.pop_front());
+      void'(unlock_due.pop_front());
+    end
     if (!cfg.migrate_enable) begin
       filled_at.delete();
       first_miss.delete();
@@ -289,6 +298,8 @@ module tb_migrate;
                 lock_page[meta_req.commit.job] == int'(meta_req.page));
           lock_used[meta_req.commit.job] = 1'b0;
           unlocks[meta_req.page]++;
+          unlock_pages.push_back(int'(meta_req.page));
+          unlock_due.push_back(cycle + 2);
         end
         MetaSetRef: begin
           pages[meta_req.page].referenced = 1'b1;
