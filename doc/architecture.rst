@@ -170,7 +170,9 @@ becomes FAR once every far write has its B.
 
 The CLOCK sweep does not wait for a missed entry. The peek starts the fill,
 the hand moves on, and up to four missed pages are peeked again once their
-fills arrive. The hand stops only while four such pages wait.
+fills arrive. The hand stops while four such pages wait, and it stays on a
+candidate while all three background jobs are busy, but missed pages are
+still peeked again in that time.
 
 Freed frames and slots go through one delayed path in the migration engine.
 A frame returns to the allocator only after every write to it has its B and
