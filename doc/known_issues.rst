@@ -172,9 +172,9 @@ Open weaknesses
        far write FIFO to ``comp_beat_ready_o``, an input-to-output path under
        the unit's 40% port budget. Its slack was 307, 313, 281 and 303 ps in
        four runs while only the sweep and the compressor grant changed, so
-       the mapping moves it by some 30 ps. The sweep's own worst path, from
-       ``meta_rsp_i`` to the dry page table, has 712 ps. The unit has not
-       been placed.
+       the mapping moves it by some 30 ps. In the last run the sweep's worst
+       path (``meta_rsp_i`` to its missed-page slots) had 677 ps and the dry
+       page table 697 ps. The unit has not been placed.
    * - Dry page table
      - The sweep remembers at most 16 dry pages. Beyond that, the pages
        left out are compressed again on every turn that reaches them and
