@@ -53,22 +53,9 @@ Missed targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top_review3_dry_overflow``
-     - With 20 dry class-1 pages, 17 of them are compressed once and then
-       passed over by the sweep, one more than the dry page table's 16
-       entries, and only three are tried again on every turn (design review
-       row R5-10).
-   * - ``top_review3_dry_free_race``
-     - In round 3 a dry class-1 page that the host has read, and whose
-       referenced flag the sweep has cleared, is not compressed again in
-       40,000 cycles, although a referenced page should leave the dry page
-       table. A restart of the sweep releases it (design review row R5-12).
+No test of ``dv/tests.list`` is marked known. One proof of
+``dv/formal/proofs.list`` is, the allocator's slot rule (see the allocator
+slot proof under open weaknesses).
 
 Failing timing paths
 --------------------
@@ -150,15 +137,17 @@ Open weaknesses
        the sweep, two demotions on the compressor and the sweep's dry page
        table. The worst path runs from the ``comp_beat_i`` port through the
        far write FIFO to ``comp_beat_ready_o``, an input-to-output path under
-       the unit's 40% port budget. Its slack was 307, 313 and 281 ps in three
-       runs while only the sweep and the compressor grant changed, so the
-       mapping moves it by some 30 ps. The unit has not been placed.
+       the unit's 40% port budget. Its slack was 307, 313, 281 and 303 ps in
+       four runs while only the sweep and the compressor grant changed, so
+       the mapping moves it by some 30 ps. In the last run the sweep's worst
+       path (``meta_rsp_i`` to its missed-page slots) had 677 ps and the dry
+       page table 697 ps. The unit has not been placed.
    * - Dry page table
      - The sweep remembers at most 16 dry pages. Beyond that, the pages
-       left out are compressed again on every turn that reaches them, and
-       with three background jobs busy the hand can still pass over pages of
-       other classes while it waits for a job slot. The table has been
-       exercised only by ``top_empty_ring_storm`` with 128 pages.
+       left out are compressed again on every turn that reaches them and
+       keep the background jobs from the pages of other classes. The table
+       has been exercised by ``top_empty_ring_storm`` and the dry page tests
+       of the design review with 128 pages.
    * - Compressor drops
      - The match finder drops hits while it trails the scan, which costs
        compression on dense pages. It also takes no more matches once the
