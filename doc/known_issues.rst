@@ -284,10 +284,16 @@ Open weaknesses
        decoder start withdraw and the cap's reservation at the sweep were
        reviewed (design review rows R4-1 to R4-9), and so were the
        four-sequence planner, the second demotion on the compressor and the
-       sweep's dry page table (rows R5-1 to R5-12). The per-word clear and the
-       scan copy of the metadata flags, the metadata timing changes, and the
-       compressor's literal deadline and late datapath abort came after that
-       review and have not been reviewed in the same way.
+       sweep's dry page table (rows R5-1 to R5-12). These later changes have
+       not been reviewed in the same way: the per-word clear and the scan
+       copy of the metadata flags and the metadata timing changes, the
+       compressor's literal deadline and late datapath abort, the fixes of
+       rows R4-1, R4-2, R4-9, R5-9, R5-10 and R5-12 (owed lines poisoned after
+       a withdraw, the frame's wind-down after a watchdog, SLVERR for writes
+       waiting on a timed-out promotion, a demotion that gives up its far
+       burst, the sweep's wait for a job slot and its tracking of locked
+       demotions), the host port's registered configuration and late hazard
+       release, and the allocator's settled prefetch level.
    * - Allocator slot proof
      - The ``alloc`` proof (the slot rule, with the helper invariants of the
        five ``alloc_*`` proofs assumed) fails its induction step within about
