@@ -294,6 +294,12 @@ Open weaknesses
        burst, the sweep's wait for a job slot and its tracking of locked
        demotions), the host port's registered configuration and late hazard
        release, and the allocator's settled prefetch level.
+   * - Repeated tracker code
+     - The read and write trackers share the burst decode and the staging
+       struct, but each still has its own copy of the handshake-time DECERR
+       check and of the loop that compares a new request with every tracker
+       of the other kind (``mtc_host_read.sv`` and ``mtc_host_write.sv``).
+       These belong in one shared module and have not been moved yet.
    * - Allocator slot proof
      - The ``alloc`` proof (the slot rule, with the helper invariants of the
        five ``alloc_*`` proofs assumed) fails its induction step within about
