@@ -95,13 +95,21 @@ pnr:
 	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl > $(FLOW_WORK)/pnr_sta.log 2>&1
 	python3 syn/report.py --layout $(FLOW_WORK)
 
-# The netlist of make synth, simulated from X in Icarus. The block runs the
-# host test, a unit (MTC_UNIT=mtc_ctrl) only the reset check. Each is run a
-# second time with the reset pin at X, where the check must fail.
+# The netlist of make synth with the ASAP7 cell models. Icarus starts it from
+# X and checks that every control output is known through reset, then again
+# with the reset pin held at X, where the check must fail. For the block,
+# Verilator then runs the host test on the same netlist, because Icarus takes
+# hours for it. A unit (MTC_UNIT=mtc_ctrl) runs only the reset checks.
 GATES_NETLIST ?= $(FLOW_WORK)/results/asap7/$(MTC_UNIT)/base/1_2_yosys.v
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+CELL_LIBERTY := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+  AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz \
+  SIMPLE_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib)
 GATES := $(BUILD)/gates/$(MTC_UNIT)
+GATES_VERILATOR := $(VERILATOR) --binary --timing --x-initial unique --x-assign unique \
+  -Wno-fatal -Wno-lint -Wno-style -j 3 --output-split 20000 --output-split-cfuncs 2000 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 gates:
 	@test -f $(GATES_NETLIST) || { echo "gates: no netlist $(GATES_NETLIST)"; exit 1; }
@@ -109,16 +117,25 @@ gates:
 ifeq ($(MTC_UNIT),mtc_top)
 	iverilog -g2012 -o $(GATES)/tb.vvp -s tb_gates $(CELL_MODELS) syn/macros.v \
 	  $(GATES_NETLIST) dv/tb/gates/tb_gates.sv
+	vvp -n $(GATES)/tb.vvp +reset_check | tee $(GATES)/reset_check.log
+	vvp -n $(GATES)/tb.vvp +reset_held_unknown | tee $(GATES)/x_check.log
+	grep -q "^PASS gates reset-check" $(GATES)/reset_check.log
+	grep -q "^FAIL gates reset-check" $(GATES)/x_check.log
+	python3 dv/tb/gates/liberty_cells.py $(CELL_LIBERTY) > $(GATES)/cells.v
+	$(GATES_VERILATOR) --top-module tb_gates -Mdir $(GATES)/verilator $(GATES)/cells.v \
+	  syn/macros.v $(GATES_NETLIST) dv/tb/gates/tb_gates.sv
+	$(GATES)/verilator/Vtb_gates +verilator+rand+reset+2 | tee $(GATES)/run.log
+	grep -q "^PASS gates:" $(GATES)/run.log
 else
 	python3 dv/tb/gates/unit_bench.py $(CURDIR) $(MTC_UNIT) $(GATES)/tb_gates_unit.sv \
 	  $(GATES)/packages.f
 	iverilog -g2012 -o $(GATES)/tb.vvp -s tb_gates_unit $(CELL_MODELS) syn/macros.v \
 	  -c $(GATES)/packages.f $(GATES_NETLIST) $(GATES)/tb_gates_unit.sv
-endif
 	vvp -n $(GATES)/tb.vvp | tee $(GATES)/run.log
 	vvp -n $(GATES)/tb.vvp +reset_held_unknown | tee $(GATES)/x_check.log
 	grep -q "^PASS gates" $(GATES)/run.log
 	grep -q "^PASS gates x-check" $(GATES)/x_check.log
+endif
 
 # Proofs from dv/formal/proofs.list, two at a time. A failed, undecided or
 # timed-out proof fails the target unless it is listed as a known issue.

@@ -514,22 +514,26 @@ module tb_gates;
     merged = {pattern[LineW-1:LineW/2], second[LineW/2-1:0]};
 
     // Reset from X
-    // With +reset_held_unknown the reset pin stays X, and the run must end in
-    // a failure of the control check. This shows the check sees the netlist.
+    // With +reset_held_unknown the reset pin stays X, and the reset check
+    // must fail. This shows that the check sees the netlist.
     reset_held_unknown = $test$plusargs("reset_held_unknown");
-    if (reset_held_unknown) begin
-      rst_n = 1'bx;
+    if (reset_held_unknown) rst_n = 1'bx;
+    repeat (8) @(negedge clk);
+    if (!reset_held_unknown) rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // With +reset_check the run ends after the reset check, because the host
+    // test takes hours in the event-driven simulator on the whole block
+    if ($test$plusargs("reset_check") || reset_held_unknown) begin
       repeat (12) @(negedge clk);
       #2;
-      if (unknown_cycles > 0)
-        $display("PASS gates x-check: control outputs unknown in %0d of %0d cycles",
+      if (errors == 0)
+        $display("PASS gates reset-check: control outputs known in %0d cycles", checks);
+      else
+        $display("FAIL gates reset-check: control outputs unknown in %0d of %0d cycles",
                  unknown_cycles, checks);
-      else $display("FAIL gates x-check: every control output known with the reset at X");
       $finish;
     end
-    repeat (8) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (4) @(negedge clk);
 
     // Cold start
     apb_read(RegId, value);
