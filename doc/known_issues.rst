@@ -390,12 +390,19 @@ Not run
        check in the executor, the window compare of the parser's fetch), so
        the table needs their new line numbers before the next run.
    * - Gate-level simulation (``make gates``)
-     - A hierarchical synthesis of the whole block gave a netlist of 870,525
-       cells. Icarus took about 17 minutes to compile and load it. With the
-       reset pin held at X its control outputs were unknown in every cycle,
-       as they must be. The host test on it had reported no failure but had
-       not reached the end of the cold start after 50 minutes and was
-       stopped, so the whole-block gate-level test has not passed yet. The reset check
-       passed on the unit netlists of ``mtc_near_arb``, ``mtc_ctrl``,
-       ``mtc_migrate`` and ``mtc_alloc`` (``make gates MTC_UNIT=...``), and
-       failed on each with the reset pin held at X, as it must.
+     - The host test has not passed on a netlist of the whole block. On the
+       hierarchical synthesis of the block (870,525 cells, from an earlier
+       revision of the RTL, which does not matter to a bench that drives only
+       the ports) the reset check passed in Icarus and failed with the reset
+       pin held at X, as it must. Icarus had not finished the cold start of
+       the host test after 50 minutes, so that test is run in Verilator.
+       Verilator was still elaborating the netlist after 30 minutes at
+       8.1 GB and was stopped, with nearly every profile sample in one
+       list-walking loop. The same loop appears when a single unit of the
+       netlist is the top but the whole file is read, also with the file
+       split per module and with every attribute removed. One unit netlist
+       read alone (``mtc_decomp_parser``, 27,808 cells) went through
+       Verilator in 50 s. The reset check passed on the unit netlists of
+       ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc``
+       (``make gates MTC_UNIT=...``), and failed on each with the reset pin
+       held at X, as it must.

@@ -86,9 +86,9 @@ list again and reports the RTL's line and branch figures and every cover
 point not hit. `make mutants` applies each row of `dv/mutants.tsv` to a copy
 of the RTL and runs its test. Outside CI: `make model` (rumur), `make fuzz`
 (the full 200,000-stream decoder fuzz), `make synth`, `make pnr` and
-`make gates` (the OpenROAD flow and the netlist in Icarus). `make soak` runs the random
-corruption test on `SOAK_SEEDS` seeds from `SOAK_FIRST`, each for
-`SOAK_ROUNDS` rounds of traffic.
+`make gates` (the OpenROAD flow, and the netlist in Icarus and Verilator).
+`make soak` runs the random corruption test on `SOAK_SEEDS` seeds from
+`SOAK_FIRST`, each for `SOAK_ROUNDS` rounds of traffic.
 
 A full `.ci/run` took 40 minutes on an 8-core machine, against the half hour it aims at.
 
@@ -172,21 +172,41 @@ ports carry the same 40% budget as the block's, so a combinational path from
 an input to an output of a unit has only 450 ps. The failing paths are listed in the known
 issues.
 
-`make gates` simulates a netlist of `make synth` in Icarus with the ASAP7
-cell models, started from X. For the whole block (the default, or
-`GATES_NETLIST=...`) the bench `dv/tb/gates/tb_gates.sv` runs a cold start and
-checked host writes and reads against a near-tier memory model. From the first
-cycle of reset on, every VALID and READY of the three AXI ports, `PREADY`,
-`PSLVERR` and the interrupt must be known, and the IDs, lengths, sizes,
-bursts, responses, strobes and `LAST` of a channel must be known whenever its
-VALID is high. With `MTC_UNIT=mtc_ctrl` (for example) the target runs one
-unit netlist instead. `dv/tb/gates/unit_bench.py` then writes a bench from
+`make gates` simulates a netlist of `make synth` with the ASAP7 cell models.
+For the whole block (the default, or `GATES_NETLIST=...`) Icarus first runs
+the bench `dv/tb/gates/tb_gates.sv` with the PDK's Verilog models, started
+from X. With `+reset_check` the bench ends after 8 cycles of reset and 16
+after it. In each of those cycles every VALID and READY of the three AXI
+ports, `PREADY`, `PSLVERR` and the interrupt must be known, and the IDs,
+lengths, sizes, bursts, responses, strobes and `LAST` of a channel must be
+known whenever its VALID is high. A second run holds the reset pin at X and
+must fail the same check, which shows that the check reads the netlist.
+
+The host test then runs on the same netlist in Verilator, from random initial
+state (`+verilator+rand+reset+2`). It programs the layout, runs `INIT`,
+enables the block and does checked host writes and reads against a near-tier
+memory model, and any read that differs from the expected line fails it.
+Icarus had not finished its cold start after 50 minutes. Verilator has no X,
+so it cannot do the reset check. Verilator 5.052 accepts the PDK cell models,
+including their sequential UDP tables, but its elaboration of the block with
+them passed 7.9 GB within 90 s on the shared build machine and was stopped.
+We therefore give Verilator two-state models that
+`dv/tb/gates/liberty_cells.py` writes at build time from the functions in the
+ASAP7 Liberty files. Each logic cell becomes an assign, and each flop an
+edge-triggered register whose output also follows an asserted clear or
+preset directly, because a reset that is low from time zero has no edge.
+Verilator has not yet finished elaborating the block's netlist (see the
+known issues), so the host test has not run on it and `make gates` does not
+pass for the block.
+
+With `MTC_UNIT=mtc_ctrl` (for example) the target runs one unit netlist
+instead, in Icarus only. `dv/tb/gates/unit_bench.py` then writes a bench from
 the unit's RTL ports that holds every input at zero and checks every output
 that is not a struct, and every `valid` or `ready` field of a struct output,
-through 8 cycles of reset and 16 after it. Either bench is run a second
-time with the reset pin held at X, and that run must report unknown control
-outputs, which shows that the check reads the netlist. Only the whole-block test counts for the
-requirement. The unit bench shows that a unit leaves reset cleanly.
+through 8 cycles of reset and 16 after it. It is run a second time with the
+reset pin held at X, and that run must report unknown control outputs. Only
+the whole-block test counts for the requirement. The unit bench shows that a
+unit leaves reset cleanly.
 
 | Netlist | Test | Result |
 |---|---|---|
@@ -194,8 +214,9 @@ requirement. The unit bench shows that a unit leaves reset cleanly.
 | `mtc_ctrl` (from `make pnr MTC_UNIT=mtc_ctrl`) | reset check, 6 control terms | passed, and the X-reset run failed as it must |
 | `mtc_migrate` (from `make synth MTC_UNIT=mtc_migrate`) | reset check, 29 control terms | passed, and the X-reset run failed as it must |
 | `mtc_alloc` (from `make synth MTC_UNIT=mtc_alloc`) | reset check, 13 control terms | passed, and the X-reset run failed as it must |
-| `mtc_top` (hierarchical `make synth`, 870,525 cells) | X-reset run | control outputs unknown in 12 of 12 cycles, as they must be |
-| `mtc_top` (same netlist) | host test | started, no failure reported, had not reached the end of the cold start after 50 minutes on a loaded machine and was stopped |
+| `mtc_top` (hierarchical `make synth`, 870,525 cells) | reset check in Icarus, 24 cycles | passed, control outputs known in 24 of 24 cycles (compile 2 min 43 s, run 2 min 15 s) |
+| `mtc_top` (same netlist) | reset check in Icarus with the reset pin at X | failed as it must, control outputs unknown in 24 of 24 cycles (run 2 min 26 s) |
+| `mtc_top` (same netlist) | host test in Verilator | not run, Verilator was still elaborating the netlist after 30 minutes (8.1 GB) and was stopped |
 
 `make pnr` runs the whole stock flow and then reports setup and hold slack of
 the routed design at both corners, router DRC violations, unrouted nets and
