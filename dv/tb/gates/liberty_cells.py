@@ -92,7 +92,7 @@ def write_cell(cell, out):
             out.write(f"  wire preset = {expression(ff['preset'])};\n")
             edges.append("posedge preset")
         out.write(f"  always @({' or '.join(edges)})\n")
-        # Both asserted gives clear_preset_var1, which is L on every ASAP7 flop
+        # Clear wins when both are asserted, because clear_preset_var1 is L
         if "clear" in ff:
             out.write("    if (clear) stored <= 1'b0;\n    else")
         else:
