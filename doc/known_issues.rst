@@ -396,13 +396,14 @@ Not run
        the ports) the reset check passed in Icarus and failed with the reset
        pin held at X, as it must. Icarus had not finished the cold start of
        the host test after 50 minutes, so that test is run in Verilator.
-       Verilator was still elaborating the netlist after 30 minutes at
+       Verilator was still elaborating the netlist after 60 minutes at
        8.1 GB and was stopped, with nearly every profile sample in one
-       list-walking loop. The same loop appears when a single unit of the
-       netlist is the top but the whole file is read, also with the file
-       split per module and with every attribute removed. One unit netlist
-       read alone (``mtc_decomp_parser``, 27,808 cells) went through
-       Verilator in 50 s. The reset check passed on the unit netlists of
+       list-walking loop. The same loop appears in a lint of a single unit
+       as top when the whole file is read, also with the file split per
+       module and with every attribute removed. Verilator's time grows
+       faster than the netlist. A lint of the ``mtc_decomp_parser`` subtree
+       alone (27,808 cells) took 32 s and one of the ``mtc_host_read``
+       subtree (131,372 cells) took 211 s. The reset check passed on the unit netlists of
        ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc``
        (``make gates MTC_UNIT=...``), and failed on each with the reset pin
        held at X, as it must.

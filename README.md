@@ -186,7 +186,7 @@ The host test then runs on the same netlist in Verilator, from random initial
 state (`+verilator+rand+reset+2`). It programs the layout, runs `INIT`,
 enables the block and does checked host writes and reads against a near-tier
 memory model, and any read that differs from the expected line fails it.
-Icarus had not finished its cold start after 50 minutes. Verilator has no X,
+Icarus had not finished the cold start after 50 minutes. Verilator has no X,
 so it cannot do the reset check. Verilator 5.052 accepts the PDK cell models,
 including their sequential UDP tables, but its elaboration of the block with
 them passed 7.9 GB within 90 s on the shared build machine and was stopped.
@@ -216,7 +216,7 @@ unit leaves reset cleanly.
 | `mtc_alloc` (from `make synth MTC_UNIT=mtc_alloc`) | reset check, 13 control terms | passed, and the X-reset run failed as it must |
 | `mtc_top` (hierarchical `make synth`, 870,525 cells) | reset check in Icarus, 24 cycles | passed, control outputs known in 24 of 24 cycles (compile 2 min 43 s, run 2 min 15 s) |
 | `mtc_top` (same netlist) | reset check in Icarus with the reset pin at X | failed as it must, control outputs unknown in 24 of 24 cycles (run 2 min 26 s) |
-| `mtc_top` (same netlist) | host test in Verilator | not run, Verilator was still elaborating the netlist after 30 minutes (8.1 GB) and was stopped |
+| `mtc_top` (same netlist) | host test in Verilator | not run, Verilator was still elaborating the netlist after 60 minutes (8.1 GB) and was stopped |
 
 `make pnr` runs the whole stock flow and then reports setup and hold slack of
 the routed design at both corners, router DRC violations, unrouted nets and
