@@ -403,7 +403,7 @@ Not run
        module and with every attribute removed. Verilator's time grows
        faster than the netlist. A lint of the ``mtc_decomp_parser`` subtree
        alone (27,808 cells) took 32 s and one of the ``mtc_host_read``
-       subtree (131,372 cells) took 211 s. The reset check passed on the unit netlists of
-       ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc``
+       subtree (131,372 cells) took 211 s. The reset check passed on the
+       unit netlists of ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc``
        (``make gates MTC_UNIT=...``), and failed on each with the reset pin
        held at X, as it must.
