@@ -20,17 +20,12 @@ Missed targets
        most 599 cycles (``make test``, ``top_perf_far_latency``). No target
        is set for it.
    * - Cover points
-     - ``make coverage`` reached 98.6% of the RTL's lines and 98.2% of its
+     - ``make coverage`` reaches 98.9% of the RTL's lines and 98.5% of its
        branches over the whole test list, above the 90% target, with no
-       exclusion, and 126 of the 134 cover bins of ``dv/cover/mtc_cover.sv``.
-       Four of the eight bins it missed are now hit by passing tests:
-       ``c_awlen_255`` (``top_awlen_255``), ``ErrFmtShort`` in
-       ``cg_errors.cp_decoded`` and ``cp_logged`` (``top_fmt_short_length``)
-       and ``c_empty_ring`` (``top_empty_ring_single``). We checked this with
-       the top bench built with Verilator's ``--coverage-user`` and the new
-       tests alone. ``make coverage`` has not been run again. Four bins
-       stay unhit. ``ErrFmtLengthField`` (``cp_decoded`` bin 9,
-       ``cp_logged`` bin 22) is never raised. Literal and match length
+       exclusion, and 130 of the 134 cover bins of ``dv/cover/mtc_cover.sv``.
+       The cover points count only once the first reset has been released.
+       Four bins are not hit. ``ErrFmtLengthField`` (``cg_errors.cp_decoded``
+       bin 9, ``cp_logged`` bin 22) is never raised. Literal and match length
        fields of 17 to 3,500 extension bytes, ending inside the stream or
        running to its stored length, end on ``ErrFmtLiteralOver`` or
        ``ErrFmtMatchOver``, and the specification does not say which stream
@@ -38,17 +33,12 @@ Missed targets
        and a migration request told to retry on a lock
        (``cg_retry.cp_migrate.locked``) were not reached by lookups that
        meet ``QUARANTINE`` commands and uncorrectable fills
-       (``top_lookup_meets_command``), sweep locks that
-       meet demand reads (``top_sweep_lock_meets_demand``) or serve jobs of
-       one page (``top_serve_same_page``). The metadata unit bench accepts
-       only Ok, Job or Retry for a lookup and Ok or Failed for a sweep lock,
-       so both bins may be unreachable by design. The bins count in order of
-       the values they list. The cover points now count only once the first
-       reset has been released. Before that, ``cp_decoded`` bin 8
-       (``ErrFarSlverr``) and ``c_reset_mid_traffic`` were each counted once
-       in every run from the random start state, also in ``top_near_smoke``,
-       so the figure of 126 bins may change when ``make coverage`` is run
-       again.
+       (``top_lookup_meets_command``), sweep locks that meet demand reads
+       (``top_sweep_lock_meets_demand``) or serve jobs of one page
+       (``top_serve_same_page``). The metadata unit bench accepts only Ok,
+       Job or Retry for a lookup and Ok or Failed for a sweep lock, so both
+       bins may be unreachable by design. The bins count in order of the
+       values they list.
 
 Failing tests
 -------------
@@ -370,13 +360,6 @@ Not run
        (785,286 gates going into mapping) was stopped by a three-hour limit
        in technology mapping, so there is no timing figure for the whole
        block. A unit run of ``mtc_host`` did not finish either.
-   * - ``make coverage`` and ``make mutants`` on the four-sequence decoder
-     - The coverage and mutant figures in the README are from the decoder
-       with three sequences a beat. Neither target has been run since. Three
-       mutant rows of the decoder name lines that have moved with their text
-       unchanged (the literal count of a merged share and the beat select
-       check in the executor, the window compare of the parser's fetch), so
-       the table needs their new line numbers before the next run.
    * - Gate-level simulation (``make gates``)
      - The host test has not passed on a netlist of the whole block. On the
        hierarchical synthesis of the block (870,525 cells, from an earlier

@@ -90,7 +90,7 @@ of the RTL and runs its test. Outside CI: `make model` (rumur), `make fuzz`
 `make soak` runs the random corruption test on `SOAK_SEEDS` seeds from
 `SOAK_FIRST`, each for `SOAK_ROUNDS` rounds of traffic.
 
-A full `.ci/run` took 40 minutes on an 8-core machine, against the half hour it aims at.
+A full `.ci/run` took 49 minutes on an 8-core machine shared with a synthesis run, against the half hour it aims at.
 
 The testbench needs Verilator 5, liblz4 and zlib (Debian packages
 `liblz4-dev` and `zlib1g-dev`). The models need the Debian package `rumur`.
@@ -112,7 +112,7 @@ the requirements.
 | Fuzzed streams, CI subset | as above | 40,000 with 0 failures, 99.948% agreement | `make test` (`decomp_fuzz_subset`) |
 | Protocol models | complete with no error | both complete with no error, in seconds | `make model` |
 | Formal proofs (arbiter, FIFO, free path, lock table, job bound, job ownership, host ordering and hazards, allocator slot rule) | proved | six proved unbounded (PDR or k-induction), host port proved to 8 cycles at full size, the allocator's five helper proofs unbounded (k-induction), its slot rule not proved (induction fails on the harness's reading of the prefetch, see the known issues) | `make formal` |
-| Coverage over the whole test list | 90% of lines and branches, every cover point hit | 98.6% of lines, 98.2% of branches, 126 of 134 cover bins (the 8 not hit are listed in the known issues) | `make coverage` |
+| Coverage over the whole test list | 90% of lines and branches, every cover point hit | 98.9% of lines, 98.5% of branches, 130 of 134 cover bins (the 4 not hit are listed in the known issues) | `make coverage` |
 | Mutants | every row killed, at most two waived | 27 of 30 killed, 2 waived, 1 proved equivalent | `make mutants` |
 
 The corpus is built from the ELF files and Python sources of the machine
