@@ -18,9 +18,9 @@ Missed targets
    * - CI run time
      - A full ``.ci/run`` on a clean clone took 49 minutes on an 8-core
        machine that was also running a synthesis, against the half hour CI
-       aims at. Most of it is the builds of the top-level bench (plain,
-       with coverage and once per mutant of the top level) and the mutant
-       runs.
+       aims at. Most of it is the two builds of the top-level bench (plain
+       and with coverage), the top-level tests and the 30 mutant builds of
+       the unit benches.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 599 cycles (``make test``, ``top_perf_far_latency``). No target
