@@ -56,9 +56,12 @@ slot proof under open weaknesses).
 Failing timing paths
 --------------------
 
-Setup slack at the slow corner before placement, 2,500 ps, from ``make
-synth MTC_UNIT=...``. Unit ports carry the block's 40% port budget. The
-decoder has no failing path (see decoder timing in the open weaknesses).
+Setup slack at the slow corner before placement, 2,500 ps. The first three
+rows are from ``make synth`` on the whole block (RTL before the last two
+migration fixes), the others from ``make synth MTC_UNIT=...``, where unit
+ports carry the block's 40% port budget. None of the unit port paths fails
+in the whole block, where every unit other than the host port and the
+metadata unit meets timing.
 
 .. list-table::
    :header-rows: 1
@@ -66,6 +69,24 @@ decoder has no failing path (see decoder timing in the open weaknesses).
 
    * - Path
      - Reason
+   * - ``mtc_top``, ``u_rst_sync.sync_q[0]`` to ``sync_q[1]``, -2,261.5 ps
+     - The first synchronizer stage also drives the host port's early reset,
+       one unbuffered net of the whole port until placement, and its load
+       falls on the data path into the second stage. The flow buffers the
+       net at placement. Giving the early reset its own flop would keep the
+       load off the synchronizer chain.
+   * - ``mtc_top``, ``u_host/u_write/entry_q`` to the address pins of the
+       metadata way RAMs, -142.3 ps
+     - A write tracker's page goes through the replay pick, the host's
+       request mux and the stage 0 pick of the metadata unit to the way RAM
+       address in one cycle. Registering the replayed request in the host
+       port, or the set index in stage 0, would take it out, at a cycle on
+       replays or on every lookup.
+   * - ``mtc_top``, ``host_arsize_i`` to ``u_host/u_read/stage_deps_q``,
+       -34.7 ps
+     - The AR size sets the byte range that the hazard compare against
+       every write tracker uses in the handshake cycle, behind the port's
+       40% input delay.
    * - ``mtc_comp``, ``flush_i`` to the match finder's page buffer read
        addresses and enable and to ``u_match.source_q``, -68 to -6 ps
      - The flush port carries 40% of the period as input delay, and the
@@ -361,11 +382,6 @@ Not run
        ``mtc_decomp``, ``mtc_host`` and ``mtc_meta`` have not been laid out,
        because each needs more than an hour to route on the build machine,
        and no reduced-size build has been made.
-   * - ``make synth`` on ``mtc_top``
-     - A run on the design as it stood before the changes listed here
-       (785,286 gates going into mapping) was stopped by a three-hour limit
-       in technology mapping, so there is no timing figure for the whole
-       block. A unit run of ``mtc_host`` did not finish either.
    * - Gate-level simulation (``make gates``)
      - The host test has not passed on a netlist of the whole block. On the
        hierarchical synthesis of the block (870,525 cells, from an earlier

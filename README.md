@@ -122,21 +122,48 @@ only disagreement seen in fuzzing.
 
 ## Synthesis and layout
 
-`make synth` runs the stock OpenROAD flow (Yosys with `read_slang`,
-`SYNTH_ARGS = -noabc`) on ASAP7 from `syn/config.mk`, then times the netlist
-with OpenSTA at 2,500 ps at the slow corner (`syn/sta.tcl`) and prints cell
-counts, area and the worst path groups (`syn/report.py`). Before placement
-only data pins are timed, because the synchronized reset is still one
-unbuffered net. Every port has a maximum delay of 40% of the period and a
-minimum delay of 50 ps (`syn/constraints.sdc`). `make synth MTC_UNIT=mtc_meta`
-runs one unit from the same sources, constraints and macros, and
-`make synth-units` runs them all, each in its own work folder outside the
-repository (`FLOW_WORK`).
+`make synth` runs the stock OpenROAD flow on ASAP7 from `syn/config.mk`
+(Yosys with `read_slang`, `SYNTH_ARGS = -noabc`, `SYNTH_HIERARCHICAL = 1`),
+then times the netlist with OpenSTA at 2,500 ps at the slow corner
+(`syn/sta.tcl`) and prints cell counts, area, macros and the worst path
+groups (`syn/report.py`). Before placement only data pins are timed, because
+the synchronized reset is still one unbuffered net. Every port has a maximum
+delay of 40% of the period and a minimum delay of 50 ps
+(`syn/constraints.sdc`). `make synth MTC_UNIT=mtc_meta` runs one unit from the
+same sources, constraints and macros. Arrays over 4,096 bits go through the
+RAM wrappers to the fake macros, whose simulation models are in
+`syn/macros.v`.
 
-Arrays over 4,096 bits go through the RAM wrappers to the fake macros
-`fakeregfile_64x64`, `fakeregfile_128x64`, `fakeram7_64x256`,
-`fakeram7_128x64`, `fakeram7_256x256` and `fakeram7_2048x39`. Their simulation
-models are in `syn/macros.v`.
+Run flat, the flow handed ABC one netlist of 785,000 gates for the whole
+block and had not mapped it after three hours, and unit runs of `mtc_meta`
+and `mtc_host` did not finish either. Their wide flop arrays, read through
+large multiplexers, now sit in register files (the metadata cache flags) or
+in registers loaded only at allocation (the tracker entries). With
+`SYNTH_HIERARCHICAL = 1` each module above the platform's keep size is mapped
+on its own, which also keeps ABC's speed script on netlists of a size it
+handles.
+
+The whole block, synthesized by `make synth` from the RTL before the last
+two migration fixes (the far wait of a timed-out demotion and the sweep's
+wait for a job slot), took 74 minutes on a machine shared with a CI run, 54
+of them in ABC.
+
+| Design | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
+|---|---|---|---|---|---|
+| `mtc_top` | 836,286 | 192,068 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | -2,261.5 | 108 |
+
+Three paths fail, each listed in the known issues. The worst is an artifact
+of timing before placement. The first stage of the reset synchronizer also
+drives the early reset of the host port, an unbuffered net until placement,
+and its load sits on the data path into the second stage. The other two are
+real. A host write tracker's page reaches the metadata cache's way RAM
+addresses through the stage 0 pick (-142.3 ps), and the AR size port reaches
+the read tracker's staged hazard set (-34.7 ps). Within the block every other
+unit meets 2,500 ps, with its worst endpoint at +71.3 ps in `mtc_decomp`,
++162.0 ps in `mtc_alloc`, +340.9 ps in `mtc_ctrl`, +486.5 ps in
+`mtc_migrate`, +516.4 ps in `mtc_comp` and +1,106.2 ps in `mtc_near_arb`
+(an OpenSTA report of every endpoint of the same netlist), so the unit runs'
+failing port paths below do not fail in the block.
 
 | Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints | Yosys CPU time |
 |---|---|---|---|---|---|---|
@@ -148,136 +175,59 @@ models are in `syn/macros.v`.
 | `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
 | `mtc_host` | 225,570 | 35,234 | 25 `fakeregfile_64x64` | -239 | 829 | 1,046 s |
 | `mtc_meta` | 65,980 | 63,549 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -43.6 | 3 | 598 s |
-| `mtc_top` | not finished | | | | | stopped at 3 hours |
 
-Figures are from `make synth MTC_UNIT=...`. The allocator row is from a run
-with `SYNTH_HIERARCHICAL=1`, which keeps the boundary of each submodule. The
-decoder row is from the
-decoder with four sequences a beat, and its worst path is the stream CRC
-fold. Most of the time is spent in technology mapping. `mtc_meta` did not
-get through mapping in an hour while its valid and dirty bits were 8,192
-flops. With every cache flag in register files it maps 71,640 generic gates
-and finishes in 34 minutes on a loaded machine. Its three failing endpoints
-are input-to-output paths to the request ready outputs (see the known
-issues). Moving the host write buffer from 64 byte lanes
-in flops to nine `fakeregfile_64x64` macros behind a masked RAM wrapper took
-the host port from about 300,000 to 222,000 generic gates before mapping.
-That mapping was stopped, unfinished, after 20 minutes. With the trackers'
-burst fields kept apart from their state, so that a release no longer clears
-them and they need no multiplexer per bit, ABC mapped the flattened unit in
-1,285 s of CPU time (49 minutes wall on a loaded machine), and every failing
-path then started at an input port or ended at `meta_req_o`. A unit's ports
-carry the same 40% budget as the block's, so a combinational path from an
-input to an output of a unit has only 450 ps.
+The unit rows are from `make synth MTC_UNIT=...`. Those of `mtc_alloc` and
+`mtc_host` were run hierarchically, the others flat, before the hierarchical
+setting became the default. A unit's ports carry the same 40% budget as the
+block's, so a combinational path from an input to an output of a unit has
+only 450 ps, and most of the failing unit paths start at a port. Each is
+listed in the known issues.
 
-The `mtc_host` row is from `make synth MTC_UNIT=mtc_host
-SYNTH_HIERARCHICAL=1`, which keeps module boundaries as the whole block is
-synthesized, and took 18 minutes wall. It was run after the configuration was
-registered in the host port, DECERR was decided at the handshake, finished
-trackers were made to clear hazards a cycle later and the read tracker ages
-were kept in registers. No path from `cfg_i` and none to `meta_req_o` fails
-any more (the worst path to `meta_req_o` has +147 ps), `fwd_i` no longer
-reaches the write trackers, and every register-to-register path passes. The
-remaining failing paths all start at `fwd_i` and are listed in the known
-issues.
-
-`make gates` simulates a netlist of `make synth` with the ASAP7 cell models.
-For the whole block (the default, or `GATES_NETLIST=...`) Icarus first runs
-the bench `dv/tb/gates/tb_gates.sv` with the PDK's Verilog models, started
-from X. With `+reset_check` the bench ends after 8 cycles of reset and 16
-after it. In each of those cycles every VALID and READY of the three AXI
-ports, `PREADY`, `PSLVERR` and the interrupt must be known, and the IDs,
-lengths, sizes, bursts, responses, strobes and `LAST` of a channel must be
-known whenever its VALID is high. A second run holds the reset pin at X and
-must fail the same check, which shows that the check reads the netlist.
-
-The host test then runs on the same netlist in Verilator, from random initial
-state (`+verilator+rand+reset+2`). It programs the layout, runs `INIT`,
-enables the block and does checked host writes and reads against a near-tier
-memory model, and any read that differs from the expected line fails it.
-Icarus had not finished the cold start after 50 minutes. Verilator has no X,
-so it cannot do the reset check. Verilator 5.052 accepts the PDK cell models,
-including their sequential UDP tables, but its elaboration of the block with
-them passed 7.9 GB within 90 s on the shared build machine and was stopped.
-We therefore give Verilator two-state models that
-`dv/tb/gates/liberty_cells.py` writes at build time from the functions in the
-ASAP7 Liberty files. Each logic cell becomes an assign, and each flop an
-edge-triggered register whose output also follows an asserted clear or
-preset directly, because a reset that is low from time zero has no edge.
-Verilator has not yet finished elaborating the block's netlist (see the
-known issues), so the host test has not run on it and `make gates` does not
-pass for the block.
-
-With `MTC_UNIT=mtc_ctrl` (for example) the target runs one unit netlist
-instead, in Icarus only. `dv/tb/gates/unit_bench.py` then writes a bench from
-the unit's RTL ports that holds every input at zero and checks every output
-that is not a struct, and every `valid` or `ready` field of a struct output,
-through 8 cycles of reset and 16 after it. It is run a second time with the
-reset pin held at X, and that run must report unknown control outputs. Only
-the whole-block test counts for the requirement. The unit bench shows that a
-unit leaves reset cleanly.
+`make gates` runs the whole-block netlist in two simulators with the ASAP7
+cell models. Icarus starts it from X and checks, through 8 cycles of reset and
+16 after it, that every VALID and READY of the three AXI ports, `PREADY`,
+`PSLVERR` and the interrupt are known, and the other control fields of a
+channel whenever its VALID is high (`dv/tb/gates/tb_gates.sv` with
+`+reset_check`). A second run holds the reset pin at X and must fail that
+check. The host test (layout, `INIT`, enable, then checked host writes and
+reads against a near-tier memory model) runs in Verilator with two-state cell
+models that `dv/tb/gates/liberty_cells.py` writes from the Liberty functions.
+`make gates MTC_UNIT=mtc_ctrl` runs only the reset check on one unit's
+netlist, with a bench that `dv/tb/gates/unit_bench.py` writes from the unit's
+ports.
 
 | Netlist | Test | Result |
 |---|---|---|
-| `mtc_near_arb` (from `make pnr MTC_UNIT=mtc_near_arb`) | reset check, 10 control terms | passed, and the X-reset run failed as it must |
-| `mtc_ctrl` (from `make pnr MTC_UNIT=mtc_ctrl`) | reset check, 6 control terms | passed, and the X-reset run failed as it must |
-| `mtc_migrate` (from `make synth MTC_UNIT=mtc_migrate`) | reset check, 29 control terms | passed, and the X-reset run failed as it must |
-| `mtc_alloc` (from `make synth MTC_UNIT=mtc_alloc`) | reset check, 13 control terms | passed, and the X-reset run failed as it must |
-| `mtc_top` (hierarchical `make synth`, 870,525 cells) | reset check in Icarus, 24 cycles | passed, control outputs known in 24 of 24 cycles (compile 2 min 43 s, run 2 min 15 s) |
-| `mtc_top` (same netlist) | reset check in Icarus with the reset pin at X | failed as it must, control outputs unknown in 24 of 24 cycles (run 2 min 26 s) |
-| `mtc_top` (same netlist) | host test in Verilator | not run, Verilator was still elaborating the netlist after 60 minutes (8.1 GB) and was stopped |
+| `mtc_top`, 870,525 cells | reset check in Icarus | passed, control outputs known in 24 of 24 cycles (compile 2 min 43 s, run 2 min 15 s) |
+| `mtc_top` | reset check with the reset pin at X | failed as it must |
+| `mtc_top` | host test in Verilator | not run, Verilator was still elaborating the netlist after 60 minutes (8.1 GB) and was stopped |
+| `mtc_near_arb`, `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` | unit reset check in Icarus | passed (10, 6, 29 and 13 control terms), and the X-reset runs failed as they must |
 
-`make pnr` runs the whole stock flow and then reports setup and hold slack of
-the routed design at both corners, router DRC violations, unrouted nets and
-any port bit of the written SDC without both a minimum and a maximum delay
-(`syn/pnr_sta.tcl`, `syn/report.py --layout`). The reset port is given the
-same delays as the data inputs, and a false path, because it is synchronized
-inside the block. The block is far past 40,000 cells, so the layout is run
-unit by unit from the same config and SDC (`make pnr MTC_UNIT=mtc_ctrl`), one
-unit at a time with `JOBS=3`.
+The `mtc_top` netlist of these runs is from the RTL before the latest host,
+migration, compressor and allocator changes.
 
-A unit normally gets a die for 40% utilization. Two units carry many more
-port bits than that die edge can hold. The pin placer keeps two M4 or M5
-tracks between pins, so `mtc_near_arb` (6,192 port bits, 637 um2 of cells)
-would need a perimeter of 594 um against the 168 um it gets at 40%.
-`syn/config.mk` lists the port bits of such units and gives them a square die
-with 0.12 um of edge per port bit. That is 186 um on a side for
-`mtc_near_arb` and 192 um for `mtc_migrate`. The cells then use about 2% of
-the core, and the wires to the pins are long (678,000 um of I/O net length in
-`mtc_near_arb`). Inside the block these units sit next to their neighbours,
-so their unit layouts are pessimistic for the paths that start or end at a
-port.
-
-Reduced-size layouts of the large units were considered and not built. Their
-size comes mostly from the 512-bit line datapaths and the per-cycle rates
-that the requirements set (16 bytes a cycle in the decoder, 8 in the
-compressor with its 16-bank hash table), which no package constant scales
-without changing the design. Scaling the tracker and cache counts would
-shrink `mtc_host` and `mtc_meta`, but even a reduced unit of 40,000 cells
-needs well over an hour to route on this machine. The units `mtc_migrate`,
-`mtc_alloc`, `mtc_comp`, `mtc_decomp`, `mtc_host` and `mtc_meta` have not
-been laid out.
+`make pnr` runs the whole stock flow and reports setup and hold slack of the
+routed design at both corners, router DRC violations, unrouted nets and any
+port bit of the written SDC without both a minimum and a maximum delay
+(`syn/pnr_sta.tcl`, `syn/report.py --layout`). The block is far past 40,000
+cells, so the layout is run unit by unit from the same config and SDC
+(`make pnr MTC_UNIT=mtc_ctrl`). A unit gets a die for 40% utilization, except
+the two whose port bits need a longer edge (`mtc_near_arb` and
+`mtc_migrate`), which `syn/config.mk` gives a square die with 0.12 um of edge
+per port bit. Reduced-size layouts of the large units were not built,
+because their size comes from the 512-bit datapaths and the per-cycle rates
+that no package constant scales.
 
 | Unit | Cells | Die (um) | Last step | Worst setup, WC (ps) | Worst hold, BC (ps) | Router DRC | Every net routed |
 |---|---|---|---|---|---|---|---|
 | `mtc_near_arb` | 7,233 | 186 x 186 | global routing, stopped | -345 after CTS | +0.3 after CTS | not reached | not reached |
 | `mtc_ctrl` | 36,003 | 112 x 112 | global routing, stopped | +134 after CTS | 0.0 after CTS | not reached | not reached |
 
-The figures are from `make pnr MTC_UNIT=...`. No unit was routed to the
-end. The `mtc_near_arb` run was stopped in the timing repair after global
-routing, which had iterated for 25 minutes (1,500 passes) without getting
-past -376 ps, to free the machine for `mtc_ctrl`. The `mtc_ctrl` run reached
-global routing after 50 minutes and was still in its pin access 30 minutes
-later, on a machine shared with other builds, so it was stopped as it could
-not finish in the time left. It met setup and hold after CTS at 40%
-utilization.
-
-The `mtc_near_arb` failing paths run from a source's request valid
-(`src_req_i`) through the round-robin pick and the request multiplexer to
-`near_req_o`. They take 795 ps from input to output after CTS against the
-450 ps that the two port budgets leave, and were at -29 ps before placement.
-The arbiter is combinational from its inputs to the near port, so this is a
-matter for the RTL and is listed in the known issues.
+No unit was routed to the end (`make pnr MTC_UNIT=...`). The `mtc_near_arb`
+run stopped in a timing repair that made no progress on its input-to-output
+path, and the `mtc_ctrl` run could not finish global routing in the time
+left on a shared machine. `mtc_migrate`, `mtc_alloc`, `mtc_comp`,
+`mtc_decomp`, `mtc_host` and `mtc_meta` have not been laid out.
 
 ## Packages
 
