@@ -585,3 +585,156 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        now keeps the pages of its locked demotions until their unlock and
        does not enter one that a peek found referenced.
      - ``top_review3_dry_free_race``
+
+Flag clear, compressor deadline and the later fixes
+---------------------------------------------------
+
+The next changes were reviewed in the same way, from the documents only: the
+per-word clear and the scan copy of the metadata flags with the metadata
+timing changes, the compressor's literal deadline and late datapath abort,
+the fixes of rows R4-1, R4-2, R4-9, R5-9, R5-10 and R5-12, the host port's
+registered configuration and late hazard release, and the allocator's
+settled prefetch level. We worked cases where these meet each other, full
+lock tables, far ports that stall past the watchdog, a table init and a
+planned reset in mid-operation, and layouts whose address sums carry into
+the high bits. Every case below is a top-level test, checked against the
+reference model and the interface specification.
+
+We recomputed the budgets these changes rest on. A flag word holds eight
+sets of four ways with four flags each and three PLRU bits, which is 152
+bits, and the scan copy holds the 64 valid and dirty bits of a word. A
+flush reads each of the 128 words once and steps through its eight sets,
+so an idle flush takes 1,152 cycles. A literal run from byte ``a`` packs in
+(4,096 - a)/16 cycles, so a run from byte 0 is closed at a schedule count of
+280. Even with eight records queued ahead of the last one, a page closed at
+536 has its result by 556, inside the 568-cycle bound. A promotion that
+times out sends at most 64 poisoned lines and then waits at most 2,048
+cycles for its frame writes, and a demotion gives its far port 256 cycles,
+so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R6-1
+     - Far AWREADY is held low for 12,000 cycles with ``JOB_TIMEOUT`` 1,500
+       while the sweep demotes, so demotions give up their far bursts one
+       after another and keep their job slots (seven ``JOB_TIMEOUT`` reports
+       by the last request). A far read and a write to a ZERO page are issued
+       1,000, 3,000, 5,000, 7,000 and 9,000 cycles into the stall. The case
+       holds. The reads return in 329 to 392 cycles and the zero fills in
+       308 to 770, so a job slot stays free for demand jobs, and every page
+       reads back once AWREADY returns.
+     - none
+     - No change.
+     - ``top_review4_demand_slot_far_stall``
+   * - R6-2
+     - Four write promotions of FAR pages take every lock entry (far
+       latency 800, ``JOB_TIMEOUT`` 300), and a write to a ZERO page waits
+       for any unlock. The first unlock it hears carries the flag of a
+       failed write promotion. The case holds. The four writes answer
+       SLVERR, and the ZERO page write replays and answers OKAY 1,243 cycles
+       after it was issued.
+     - none
+     - No change.
+     - ``top_review4_failed_unlock_other_page``
+   * - R6-3
+     - ``INIT`` on a disabled block after zero fills and reads have left
+       dirty and clean entries in three ways of sets 0 to 127. A ``FLUSH``
+       follows before any lookup, then 64-line reads of the eight sets of a
+       flag word back to back, and writes. No earlier top-level test ran
+       ``INIT``. The case holds. The table is all zero after the flush,
+       every read returns zeros and the audit matches the model.
+     - none
+     - No change.
+     - ``top_review4_init_after_traffic``
+   * - R6-4
+     - Zero and random pages reach the compressor while a compressible
+       page's result waits in the other output half for far AWREADY (held
+       3,000 cycles), so their late aborts land next to a held result. The
+       case holds. Nothing commits while AWREADY is low, the eight pages end
+       as 4 ``DEMOTION``, 2 ``ZERO_PAGE`` and 2 ``INCOMPRESSIBLE``, and
+       every stream decodes with liblz4.
+     - none
+     - No change.
+     - ``top_review4_late_abort_held_result``
+   * - R6-5
+     - A write then a read, a read then a write, and two writes of one
+       line, the second issued 0 to 95 cycles after the first with 40 cycles
+       of near latency, so the hazard clears before, in and after the cycle
+       the second is accepted. The case holds for all 288 pairs.
+     - none
+     - No change.
+     - ``top_review4_hazard_release_sweep``
+   * - R6-6
+     - Every earlier test placed the table at address 0, so the reworked
+       entry address adders never carried into bit 32. Here the table, the
+       bitmap, the rings and the frames each cross a 4 GiB boundary, and
+       the class regions end at the last sector of the far tier, under
+       random traffic with the sweep (8 demotions, 19 promotions). The case
+       holds. The audit and the allocator audit after ``SAVE`` match.
+     - none
+     - No change.
+     - ``top_review4_high_layout``
+   * - R6-7
+     - A planned reset in the order the register section gives: ``FLUSH``
+       with the block enabled, ``ENABLE`` cleared, the jobs in flight left
+       to finish, ``SAVE``. A demotion holds the compressor when the
+       ``FLUSH`` starts. It commits during the flush and a second one after
+       it (``DEMOTION`` 0 at the ``FLUSH``, 1 when it ends, 2 at the
+       ``SAVE``), once the scan has passed their sets, and their FAR entries
+       are lost at the reset. After ``RESTORE`` the table still gives pages
+       0 to 7 as NEAR in frames 0 to 7, while the allocator holds two of
+       those frames as free (``FREE_FRAMES`` 26 with 24 frames unused). Zero
+       fills take them, and a read of page 0 returns another page's data.
+       The far slots of the two demotions are leaked as well.
+     - serious
+     - Open. Either the register section gives the order that
+       ``top_save_restore_live`` uses (stop the sweep, let the jobs finish,
+       then ``FLUSH``, clear ``ENABLE`` and ``SAVE``), or ``SAVE`` must
+       refuse while a dirty entry is cached.
+     - ``top_review4_planned_reset_in_flight`` (fails, known)
+   * - R6-8
+     - Reads of six FAR pages in different burst shapes (256 beats of 8
+       bytes, a 16-line WRAP, a narrow FIXED burst, a single byte, a whole
+       page and a 16-byte WRAP), accepted together with far latency 800 and
+       ``JOB_TIMEOUT`` 300, so every start is withdrawn and the engine owes
+       the lines of several reads at once. The case holds. Every read ends
+       fully poisoned within 1,844 cycles, nothing is retired and the pages
+       read back.
+     - none
+     - No change.
+     - ``top_review4_withdraw_burst_shapes``
+   * - R6-9
+     - Zero fills and ``RELEASE`` commands of class 0 are interleaved over
+       eight rounds (64 fills and 65 releases on 48 frames), so frames move
+       between the prefetch, the ring and the bump pointer while refills
+       run. The case holds. After every round ``FREE_FRAMES`` equals
+       ``FRAME_COUNT`` less the NEAR pages, no allocator fault is logged and
+       the allocator audit after ``SAVE`` finds no lost frame.
+     - none
+     - No change.
+     - ``top_review4_prefetch_churn``
+   * - R6-10
+     - Write-backs fail for good in table blocks 1 and 10, and in blocks 3
+       and 14 with the table across 4 GiB. The case holds. Only the pages
+       of the failed blocks read as QUARANTINED, and pages of the blocks
+       around and between them read and write as before.
+     - none
+     - No change.
+     - ``top_review4_failed_blocks_apart``,
+       ``top_review4_failed_blocks_apart_high``
+   * - R6-11
+     - ``PAGE_COUNT`` is lowered to 122 and 121 and raised to 256 on a
+       disabled block, and reads and writes of pages 120 to 123 are accepted
+       from the first cycle after ``ENABLE`` is set again. The case holds.
+       Exactly the pages at or above the new limit answer DECERR, and the
+       others are served.
+     - none
+     - No change.
+     - ``top_review4_page_count_change``

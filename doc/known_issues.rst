@@ -49,9 +49,23 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is marked known. One proof of
-``dv/formal/proofs.list`` is, the allocator's slot rule (see the allocator
-slot proof under open weaknesses).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_review4_planned_reset_in_flight``
+     - The test runs the planned reset of the register section while a
+       demotion holds the compressor. Demotions that commit after the
+       ``FLUSH`` has passed their sets leave dirty entries that the reset
+       drops, so the table keeps their old frames while the allocator hands
+       the same frames out again, and a read returns another page's data
+       (design review row R6-7). The order of the procedure, or a check in
+       ``SAVE``, has not been decided.
+
+One proof of ``dv/formal/proofs.list`` is marked known as well, the
+allocator's slot rule (see the allocator slot proof under open weaknesses).
 
 Failing timing paths
 --------------------
@@ -297,20 +311,18 @@ Open weaknesses
        run by hand on its netlist found -1,286 ps register to register.
        Placement has not been run.
    * - Review of the latest changes
-     - The metadata flags in register files with their stage 0 bypass, the
-       decoder start withdraw and the cap's reservation at the sweep were
-       reviewed (design review rows R4-1 to R4-9), and so were the
-       four-sequence planner, the second demotion on the compressor and the
-       sweep's dry page table (rows R5-1 to R5-12). These later changes have
-       not been reviewed in the same way: the per-word clear and the scan
-       copy of the metadata flags and the metadata timing changes, the
-       compressor's literal deadline and late datapath abort, the fixes of
-       rows R4-1, R4-2, R4-9, R5-9, R5-10 and R5-12 (owed lines poisoned after
-       a withdraw, the frame's wind-down after a watchdog, SLVERR for writes
-       waiting on a timed-out promotion, a demotion that gives up its far
-       burst, the sweep's wait for a job slot and its tracking of locked
-       demotions), the host port's registered configuration and late hazard
-       release, and the allocator's settled prefetch level.
+     - Every change up to the allocator's settled prefetch level has been
+       reviewed. Rows R4-1 to R4-9 and R5-1 to R5-12 of the design review
+       cover the flag register files, the decoder start withdraw, the cap's
+       reservation, the four-sequence planner, the second demotion and the
+       dry page table. Rows R6-1 to R6-11 cover the per-word clear and scan
+       copy of the flags with the metadata timing changes, the compressor's
+       literal deadline and late abort, the fixes of rows R4-1, R4-2, R4-9,
+       R5-9, R5-10 and R5-12, the host port's registered configuration and
+       late hazard release, and the settled prefetch level. They found one
+       fault, in the planned reset order (R6-7). The review did not test the
+       cycle in which a ``CTRL`` write reaches the host port, because the
+       specification does not give it.
    * - Repeated tracker code
      - The read and write trackers share the burst decode and the staging
        struct, but each still has its own copy of the handshake-time DECERR
