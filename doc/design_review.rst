@@ -659,10 +659,14 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        3,000 cycles), so their late aborts land next to a held result. The
        case holds. Nothing commits while AWREADY is low, the eight pages end
        as 4 ``DEMOTION``, 2 ``ZERO_PAGE`` and 2 ``INCOMPRESSIBLE``, and
-       every stream decodes with liblz4.
+       every stream decodes with liblz4. With ``JOB_TIMEOUT`` 1,500 and
+       AWREADY low for 8,000 cycles the demotion in front gives up its
+       burst, and the four zero and random pages behind it end while
+       AWREADY is still low.
      - none
      - No change.
-     - ``top_review4_late_abort_held_result``
+     - ``top_review4_late_abort_held_result``,
+       ``top_review4_late_abort_gave_up``
    * - R6-5
      - A write then a read, a read then a write, and two writes of one
        line, the second issued 0 to 95 cycles after the first with 40 cycles

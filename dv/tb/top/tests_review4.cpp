@@ -289,11 +289,16 @@ TOP_TEST(review4_late_abort_held_result) {
     reads.page_of_frame[bench.preload_near(page, contents[page])] = page;
   bench.start();
   reads.attach(bench);
+
+  // With +timeout the demotion in front gives up its far burst, and the pages behind it must still end
+  const uint32_t timeout = uint32_t(bench.args.num("timeout", 0));
+  if (timeout) bench.apb_write(MTC_JOB_TIMEOUT, timeout);
   set_policy(bench, uint32_t(l.frame_count + 1), uint32_t(l.frame_count + 1), 0, 0x100000, 0x100000);
   bench.enable(true, true);
   bench.run_until([&] { return !reads.order.empty(); }, 20000, "the first demotion frame read");
   bench.far.hold_aw = true;
   const uint64_t hold_start = bench.cycle;
+  bench.watchdog_cycles = bench.args.num("stall", 3000) + 40000;
   bench.run(bench.args.num("stall", 3000));
   uint32_t committed_held = read_counter(bench, MTC_CNT_DEMOTION);
   uint32_t outcomes_held = demotion_outcomes(bench);
@@ -327,7 +332,14 @@ TOP_TEST(review4_late_abort_held_result) {
            "outcomes DEMOTION %u ZERO_PAGE %u INCOMPRESSIBLE %u ABORT %u EMPTY_RING %u, expected 4, 2, 2, 0, 0",
            counters[MTC_CNT_DEMOTION], counters[MTC_CNT_ZERO_PAGE], counters[MTC_CNT_INCOMPRESSIBLE],
            counters[MTC_CNT_ABORT], counters[MTC_CNT_EMPTY_RING]);
-  expect_log_codes(bench, "review4_late_abort_held_result", {});
+  if (timeout) {
+    TB_CHECK(outcomes_held >= 2, "only %u demotions ended while far AWREADY was low, although the demotion in front "
+             "gave up its burst and zero and random pages need no far write",
+             outcomes_held);
+    expect_log_codes(bench, "review4_late_abort_held_result", {MTC_ERR_JOB_TIMEOUT});
+  } else {
+    expect_log_codes(bench, "review4_late_abort_held_result", {});
+  }
   uint32_t flush = bench.command(MTC_OP_FLUSH);
   TB_CHECK(!(flush & MTC_CMD_STATUS_ERROR), "FLUSH ended with an error (CMD_STATUS %#x)", flush);
   TableView table = read_table(bench);
