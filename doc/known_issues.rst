@@ -311,9 +311,7 @@ Open weaknesses
        run by hand on its netlist found -1,286 ps register to register.
        Placement has not been run.
    * - Review of the latest changes
-     - Every change up to the allocator's settled prefetch level has been
-       reviewed. Rows R4-1 to R4-9 and R5-1 to R5-12 of the design review
-       cover the flag register files, the decoder start withdraw, the cap's
+     - Rows R4-1 to R4-9 and R5-1 to R5-12 of the design review cover the flag register files, the decoder start withdraw, the cap's
        reservation, the four-sequence planner, the second demotion and the
        dry page table. Rows R6-1 to R6-11 cover the per-word clear and scan
        copy of the flags with the metadata timing changes, the compressor's
