@@ -311,16 +311,16 @@ Open weaknesses
        run by hand on its netlist found -1,286 ps register to register.
        Placement has not been run.
    * - Review of the latest changes
-     - Rows R4-1 to R4-9 and R5-1 to R5-12 of the design review cover the flag register files, the decoder start withdraw, the cap's
-       reservation, the four-sequence planner, the second demotion and the
-       dry page table. Rows R6-1 to R6-11 cover the per-word clear and scan
-       copy of the flags with the metadata timing changes, the compressor's
-       literal deadline and late abort, the fixes of rows R4-1, R4-2, R4-9,
-       R5-9, R5-10 and R5-12, the host port's registered configuration and
-       late hazard release, and the settled prefetch level. They found one
-       fault, in the planned reset order (R6-7). The review did not test the
-       cycle in which a ``CTRL`` write reaches the host port, because the
-       specification does not give it.
+     - Rows R4-1 to R4-9 and R5-1 to R5-12 of the design review cover the flag
+       register files, the decoder start withdraw, the cap's reservation, the
+       four-sequence planner, the second demotion and the dry page table. Rows
+       R6-1 to R6-11 cover the per-word clear and scan copy of the flags with
+       the metadata timing changes, the compressor's literal deadline and late
+       abort, the fixes of rows R4-1, R4-2, R4-9, R5-9, R5-10 and R5-12, the
+       host port's registered configuration and late hazard release, and the
+       settled prefetch level. They found one fault, in the planned reset order
+       (R6-7). The review did not test the cycle in which a ``CTRL`` write
+       reaches the host port, because the specification does not give it.
    * - Repeated tracker code
      - The read and write trackers share the burst decode and the staging
        struct, but each still has its own copy of the handshake-time DECERR
