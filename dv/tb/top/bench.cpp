@@ -549,9 +549,13 @@ void Bench::audit(bool flush) {
     if (f.state == kNear && !model.sweep_ran && model.known(page) && model.page(page).referenced_expected)
       TB_CHECK(f.referenced, "audit: NEAR page %#llx was accessed but its table entry has referenced clear",
                (unsigned long long)page);
-    for (unsigned i = 0; i < 4096; i++)
-      TB_CHECK(actual[i] == expected[i], "audit: page %#llx (%s) byte %u is %#04x, model has %#04x",
-               (unsigned long long)page, state_name(f.state), i, actual[i], expected[i]);
+    for (unsigned line = 0; line < 64; line++) {
+      const uint8_t* bytes = actual.data() + 64 * line;
+      if (!memcmp(bytes, expected.data() + 64 * line, 64) || model.line_possible(page, line, bytes)) continue;
+      for (unsigned i = 64 * line; i < 64 * line + 64; i++)
+        TB_CHECK(actual[i] == expected[i], "audit: page %#llx (%s) byte %u is %#04x, model has %#04x",
+                 (unsigned long long)page, state_name(f.state), i, actual[i], expected[i]);
+    }
   }
   // Retired slots and quarantined entries hold bits the table cannot account for
   if (check_bitmap && owners_known && counts[kQuarantined] == 0 && apb_read(MTC_COUNTER(MTC_CNT_RETIRED)) == 0)

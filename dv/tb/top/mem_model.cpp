@@ -216,6 +216,7 @@ void MemModel::drive() {
         else
           txn->resp = kSlverr;
       }
+      if (on_write_burst) on_write_burst(txn->id, txn->addr, txn->len, txn->strobe, txn->resp, txn->land);
       uint64_t& last = write_ready_by_id_[txn->id];
       txn->ready_cycle = std::max(ready, last);
       last = txn->ready_cycle;
@@ -284,7 +285,7 @@ void MemModel::drive() {
     if (!eligible.empty()) {
       current_b_ = eligible[rng_.below(unsigned(eligible.size()))];
       auto& txn = *current_b_;
-      if (txn.resp == kOkay) {
+      if (txn.resp == kOkay || txn.land) {
         for (unsigned b = 0; b <= txn.len; b++) {
           uint64_t beat_addr = txn.addr + uint64_t(b) * beat_;
           auto& stored = beat_storage(beat_addr / beat_);

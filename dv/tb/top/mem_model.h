@@ -62,6 +62,11 @@ class MemModel {
   std::function<void(uint8_t id, uint64_t addr, uint64_t cycle_ar)> on_first_r;
   std::function<void(uint8_t id, uint64_t addr, unsigned len)> on_last_r;
   std::function<void(uint64_t addr, unsigned resp)> on_write_done;
+  // Sees every write burst once its last beat is in, after the fault list. It may set an error
+  // response, and land then says whether the data is stored anyway.
+  std::function<void(uint8_t id, uint64_t addr, unsigned len, const std::vector<std::vector<uint8_t>>& strobe,
+                     unsigned& resp, bool& land)>
+      on_write_burst;
   // Sees every read beat once, after the fault list, and may change its data or response
   std::function<void(uint8_t id, uint64_t beat_addr, bool last, std::vector<uint8_t>& data, unsigned& resp)>
       on_read_beat;
@@ -93,6 +98,7 @@ class MemModel {
     std::vector<std::vector<uint8_t>> data;
     std::vector<std::vector<uint8_t>> strobe;
     unsigned resp = kOkay;
+    bool land = false;
   };
 
   unsigned latency();

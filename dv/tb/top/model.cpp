@@ -22,7 +22,7 @@ Line Model::line_value(uint64_t page_number, unsigned line, uint64_t before_cycl
   auto info = pages_.find(page_number);
   if (info != pages_.end() && info->second.initial) memcpy(value.data(), info->second.initial->data() + 64 * line, 64);
   auto found = history_.find(line_key(page_number, line));
-  if (found == history_.end()) return value;
+  if (found == history_.end() || before_cycle == 0) return value;
   for (auto& version : found->second) {
     if (version.cycle >= before_cycle) break;
     if (version.state == Version::kPending && pending) *pending = true;
@@ -31,6 +31,43 @@ Line Model::line_value(uint64_t page_number, unsigned line, uint64_t before_cycl
       if ((version.mask >> i) & 1) value[i] = version.data[i];
   }
   return value;
+}
+
+std::vector<Model::Candidate> Model::candidates(uint64_t page_number, unsigned line, uint64_t before_cycle,
+                                               bool* pending, std::vector<size_t>* uncertain) const {
+  std::vector<Candidate> values{Candidate{line_value(page_number, line, 0), 0}};
+  auto found = history_.find(line_key(page_number, line));
+  if (found == history_.end()) return values;
+  unsigned branch = 0;
+  for (size_t index = 0; index < found->second.size(); index++) {
+    const Version& version = found->second[index];
+    if (version.cycle >= before_cycle) break;
+    if (version.state == Version::kPending && pending) *pending = true;
+    if (version.state != Version::kApplied && version.state != Version::kUncertain) continue;
+    std::vector<Candidate> next;
+    for (auto& candidate : values) {
+      if (version.state == Version::kUncertain) next.push_back(candidate);
+      Candidate written = candidate;
+      for (unsigned i = 0; i < 64; i++)
+        if ((version.mask >> i) & 1) written.value[i] = version.data[i];
+      if (version.state == Version::kUncertain) written.landed |= 1u << branch;
+      next.push_back(written);
+    }
+    if (version.state == Version::kUncertain) {
+      TB_CHECK(branch < 10, "model: page %#llx line %u has more than 10 unresolved failed writes",
+               (unsigned long long)page_number, line);
+      if (uncertain) uncertain->push_back(index);
+      branch++;
+    }
+    values.swap(next);
+  }
+  return values;
+}
+
+bool Model::line_possible(uint64_t page_number, unsigned line, const uint8_t* bytes) const {
+  for (auto& candidate : candidates(page_number, line, ~0ULL, nullptr, nullptr))
+    if (!memcmp(candidate.value.data(), bytes, 64)) return true;
+  return false;
 }
 
 PageBytes Model::page_value(uint64_t page_number) const {
@@ -84,7 +121,7 @@ bool Model::may_fail(uint64_t page_number, unsigned line) const {
   if (allow_any_poison) return true;
   auto info = pages_.find(page_number);
   if (info == pages_.end()) return false;
-  return info->second.may_error || info->second.may_poison_lines.count(line) ||
+  return info->second.may_error || info->second.job_may_fail || info->second.may_poison_lines.count(line) ||
          info->second.quarantined_since != ~0ULL;
 }
 
@@ -121,7 +158,7 @@ void Model::write_done(HostTxn& txn) {
   } else if (must_fail(page_number, txn.accept_cycle)) {
     if (resp != kSlverr) what = "SLVERR for a quarantined page";
   } else if (resp == kSlverr) {
-    bool allowed = false;
+    bool allowed = known(page_number) && pages_.at(page_number).write_may_fail;
     for (unsigned line : txn.lines()) allowed |= may_fail(page_number, line);
     if (!allowed) what = "OKAY";
     note_failure(page_number);
@@ -136,12 +173,17 @@ void Model::write_done(HostTxn& txn) {
   else
     stats.writes_failed++;
 
+  // A near error on one line fails the whole write, but its other lines may have landed
+  bool partial = resp == kSlverr && enabled && page_number < layout.page_count &&
+                 !must_fail(page_number, txn.accept_cycle) && pages_[page_number].write_may_fail;
   for (unsigned line : txn.lines()) {
     auto found = history_.find(line_key(page_number, line));
     if (found == history_.end()) continue;
     for (auto& version : found->second)
-      if (version.seq == txn.seq && version.state == Version::kPending)
-        version.state = resp == kOkay ? Version::kApplied : Version::kDropped;
+      if (version.seq == txn.seq && version.state == Version::kPending) {
+        version.state = resp == kOkay ? Version::kApplied : partial ? Version::kUncertain : Version::kDropped;
+        stats.uncertain += partial;
+      }
   }
   retry_deferred();
 }
@@ -149,16 +191,48 @@ void Model::write_done(HostTxn& txn) {
 bool Model::try_check(const Deferred& check) {
   // A write accepted in the same cycle as the read counts as the older one
   bool pending = false;
-  Line expected = line_value(check.page, check.line, check.accept_cycle + 1, &pending);
+  std::vector<size_t> uncertain;
+  auto values = candidates(check.page, check.line, check.accept_cycle + 1, &pending, &uncertain);
   if (pending) return false;
-  for (unsigned lane = check.low; lane <= check.high; lane++)
-    if (expected[lane] != check.observed[lane])
-      tb_fail("host R: page %#llx line %u byte %u read %#04x, expected %#04x (read seq %llu beat %u)",
-              (unsigned long long)check.page, check.line, lane, check.observed[lane], expected[lane],
-              (unsigned long long)check.seq, check.beat);
+  auto fits = [&](const Line& value) {
+    for (unsigned lane = check.low; lane <= check.high; lane++)
+      if (value[lane] != check.observed[lane]) return false;
+    return true;
+  };
+  uint32_t always = ~0u, ever = 0;
+  const Line* first_fit = nullptr;
+  for (auto& candidate : values)
+    if (fits(candidate.value)) {
+      if (!first_fit) first_fit = &candidate.value;
+      always &= candidate.landed;
+      ever |= candidate.landed;
+    }
+  if (!first_fit) {
+    const Line& expected = values.back().value;
+    for (unsigned lane = check.low; lane <= check.high; lane++)
+      if (expected[lane] != check.observed[lane])
+        tb_fail("host R: page %#llx line %u byte %u read %#04x, expected %#04x (read seq %llu beat %u, %zu possible "
+                "values)",
+                (unsigned long long)check.page, check.line, lane, check.observed[lane], expected[lane],
+                (unsigned long long)check.seq, check.beat, values.size());
+  }
+
+  // The read tells which failed writes landed, and later reads must agree
+  auto& versions = history_[line_key(check.page, check.line)];
+  for (size_t branch = 0; branch < uncertain.size(); branch++) {
+    Version& version = versions[uncertain[branch]];
+    if ((always >> branch) & 1) {
+      version.state = Version::kApplied;
+      stats.resolved++;
+    } else if (!((ever >> branch) & 1)) {
+      version.state = Version::kDropped;
+      stats.resolved++;
+    }
+  }
+
   Line older = line_value(check.page, check.line, check.accept_cycle);
   for (unsigned lane = check.low; lane <= check.high; lane++)
-    if (older[lane] != expected[lane]) {
+    if (older[lane] != (*first_fit)[lane]) {
       stats.same_cycle++;
       break;
     }

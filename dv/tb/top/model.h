@@ -38,11 +38,14 @@ struct PageInfo {
   bool preloaded_near = false;
   bool referenced_expected = false;  // a lookup found the page NEAR and set its reference bit
   bool location_cleared = false;     // quarantined with no frame or far slot left in the entry
+  bool write_may_fail = false;       // a near error on a host write answers SLVERR, and each line may hold either value
+  bool job_may_fail = false;         // a failed frame write of a job may poison reads and fail writes, data dropped
 };
 
 struct ModelStats {
   uint64_t beats_checked = 0, bytes_checked = 0, poisoned = 0, decerr = 0, writes_ok = 0, writes_failed = 0;
   uint64_t deferred = 0;
+  uint64_t uncertain = 0, resolved = 0;  // lines of failed host writes, and how many a later read settled
   uint64_t same_cycle = 0;  // reads whose value came from a write accepted in the same cycle
 };
 
@@ -59,6 +62,8 @@ class Model : public HostObserver {
   void set_content(uint64_t page_number, std::shared_ptr<PageBytes> content);
   // The current value of a line once every write to it is resolved
   Line line_value(uint64_t page_number, unsigned line, uint64_t before_cycle, bool* pending = nullptr) const;
+  // Whether a line may hold these bytes once every write to it is resolved
+  bool line_possible(uint64_t page_number, unsigned line, const uint8_t* bytes) const;
   PageBytes page_value(uint64_t page_number) const;
   void release(uint64_t page_number, uint64_t cycle);
   // A zero fill that fails on its frame writes quarantines the page, and the waiting write answers SLVERR
@@ -77,7 +82,11 @@ class Model : public HostObserver {
     Line data;
     uint64_t mask;
     uint64_t seq;
-    enum State { kPending, kApplied, kDropped } state;
+    enum State { kPending, kApplied, kDropped, kUncertain } state;
+  };
+  struct Candidate {
+    Line value;
+    uint32_t landed;  // one bit per uncertain version, in history order
   };
   struct Deferred {
     uint64_t page;
@@ -92,6 +101,8 @@ class Model : public HostObserver {
   bool must_fail(uint64_t page_number, uint64_t accept_cycle) const;
   bool may_fail(uint64_t page_number, unsigned line) const;
   void note_failure(uint64_t page_number);
+  std::vector<Candidate> candidates(uint64_t page_number, unsigned line, uint64_t before_cycle, bool* pending,
+                                    std::vector<size_t>* uncertain) const;
   bool try_check(const Deferred& check);
   void retry_deferred();
 
