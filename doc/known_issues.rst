@@ -49,9 +49,30 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is marked known. One proof of
-``dv/formal/proofs.list`` is, the allocator's slot rule (see the allocator
+One test of ``dv/tests.list`` is marked known, and so is one proof of
+``dv/formal/proofs.list``, the allocator's slot rule (see the allocator
 slot proof under open weaknesses).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_write_resp_failed_promotion``
+     - A host write of all 64 lines to a FAR page starts a demand promotion
+       whose first frame write answers SLVERR. The job table asks for the
+       write to answer SLVERR with the page left FAR. The design reports
+       ``NEAR_SLVERR`` and retires the frame, but then replays the write,
+       which starts a second promotion. That one commits, so the write
+       answers OKAY and the page ends NEAR with the write's data. The
+       counters show one ``NEAR_SLVERR`` and one ``RETIRED`` report for each
+       of the test's two failed promotions and one ``PROMOTION`` for the
+       replay. Nothing is lost, but the
+       write hides the error. Either the design must fail the waiting write
+       as it does after a watchdog, or the specification must allow the
+       replay. A read in the same situation behaves as specified: every
+       beat returns data and the page stays FAR.
 
 Failing timing paths
 --------------------
@@ -201,9 +222,17 @@ Open weaknesses
    * - Top-level fuzzing
      - ``top_corrupt_random`` mixes entry, fill, far-beat and near-read
        corruption with host traffic and the sweep on four seeds, and
-       ``make soak`` runs it longer. It injects no SLVERR on write responses
-       of either tier, because the model cannot yet follow the lines of a
-       multi-line write that did land.
+       ``make soak`` runs it longer. Errors on write responses are injected
+       by ``top_corrupt_write_resp`` on three seeds instead (host line
+       writes, frame writes of promotions and zero fills, demotion far
+       writes, metadata write-backs, allocator ring and bitmap writes), so
+       the two kinds of corruption never meet in one run. Write-backs fail
+       at most three times in a row there, and the table region that fails
+       for good is left to ``top_meta_wb_slverr``. ``make soak`` does not run
+       the write-response test. A write waiting for a promotion that fails
+       a frame write completes OKAY in the design, which the random test
+       accepts and ``top_write_resp_failed_promotion`` does not (see the
+       failing tests).
    * - Host near SLVERR reports
      - The specification does not say whether a host read with several
        failed lines gives one ``ErrHostNearSlverr`` report or one per line.

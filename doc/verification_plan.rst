@@ -89,6 +89,79 @@ reach its watchdog, and every page with a logged stream or entry error must be
 QUARANTINED in the table. ``make soak`` runs the same test on many seeds for
 longer.
 
+Write-response errors
+---------------------
+
+``corrupt_write_resp`` runs the same kind of traffic with the sweep on, while
+the memory models answer write bursts with errors. The memory either stores
+the data of a failed burst or drops it, chosen at random, because a real
+controller can do either. The pages share 48 cache sets, so entries are
+evicted and written back under traffic, and every fourth round ends with a
+quiet spell for the sweep and a flush. Halfway through, a demotion storm with
+promotions held off and then a read of every page free enough frames and
+slots that the allocator writes its rings. The injections and what the test
+expects of each are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Failed write
+     - Expected
+   * - host line write to the frame of one of 32 incompressible NEAR pages,
+       SLVERR or DECERR
+     - the host write answers SLVERR and the page stays NEAR. Every line of
+       the write holds either its old or its new data. Each failed write is
+       reported as ``ErrHostNearSlverr`` for its page.
+   * - frame write of a promotion, SLVERR or DECERR, at most one per job ID
+       in 4,000 cycles
+     - the frame is retired and never used again, and the page keeps its
+       data
+   * - frame write of a zero fill, as above
+     - the page is QUARANTINED with no location, the waiting write answers
+       SLVERR, and every request accepted after it fails
+   * - far write of a demotion, SLVERR, at most one per job ID in 4,000
+       cycles
+     - the page stays NEAR with its data, and the slot is retired
+   * - metadata write-back, SLVERR one to three times in a row
+     - the write-back is retried, and the table ends with the newest entry.
+       Nothing is reported, because ``META_WB_SLVERR`` is logged only after
+       four failures.
+   * - allocator ring or bitmap write, SLVERR or DECERR
+     - one ``ErrNearSlverr`` report from the allocator with the class (and
+       the slot for a bitmap write). A write that did not land may cause one
+       allocator fault, and no slot is given to two pages.
+
+The reference model keeps both values of every line of a failed host write
+until a read tells them apart. From then on the line has one value, so a
+later read that returns the other one fails. A retired frame must never
+again be read by the host or a demotion or written by the host, and a
+retired sector never read or written, which the testbench checks at every AR
+and AW. At the end we stop the sweep, read every page whole, flush the cache and
+audit the table. Every failed frame or far write must give exactly one
+``ErrRetired`` report, a failed frame write one ``ErrNearSlverr`` report from
+the migration engine (a preempted promotion may give none), and a failed far
+write at most one ``ErrFarSlverr``. A read or write of a page that jobs move
+may fail only if a failed frame write of that page was reported, and the pages
+QUARANTINED in the table must be exactly the ZERO pages whose zero fill was
+reported failed. The counters must match the log and no job may reach its
+watchdog.
+
+The specification leaves four outcomes open, and the test accepts each of
+them. A line whose own near write failed may hold its old or its new data. A
+host write with several failed bursts may be reported once or once per
+burst. A read served by a promotion whose frame write failed may return
+its lines with data or with poison. DECERR on a near write is taken as the
+same failure as SLVERR.
+
+The random run cannot tell which host request waited for which job, so the
+outcome of a failed promotion is checked on its own by
+``write_resp_failed_promotion``. It fails the first frame write of a demand
+promotion once under a read of a whole FAR page and once under a write of
+it. The page must stay FAR, the write must answer SLVERR, each failure must
+give one ``ErrNearSlverr`` and one ``ErrRetired`` report, and the read may
+return data or poison.
+
 Cover points
 ------------
 

@@ -51,6 +51,7 @@ class WriteRespRun {
   Bench& bench;
   Layout& layout;
   bool injecting = false;
+  bool arm_frame = false;  // fail the next frame write even while not injecting
   bool trace = false;
 
   std::vector<uint64_t> host_pages, churn_pages, zero_pages, far_pages, pool;
@@ -71,11 +72,20 @@ class WriteRespRun {
   std::vector<Bench::LogEntry> log;
   std::vector<HostTxnPtr> txns;
 
+  struct PromotionOutcome {
+    uint64_t page;
+    HostTxnPtr txn;
+    unsigned state;
+  };
+  std::vector<PromotionOutcome> promotion_outcomes;
+
   void setup();
   void attach();
   void traffic_round(unsigned count);
   void pop_log();
   void touch_all();
+  void failed_promotions();
+  void check_failed_promotions();
   void read_back();
   void check_log(const std::vector<uint32_t>& counters);
   void check_host_pages();
@@ -88,7 +98,7 @@ class WriteRespRun {
   void far_burst(uint8_t id, uint64_t addr, unsigned len, unsigned& resp, bool& land);
   void write_done(unsigned port, uint64_t addr, unsigned resp);
   void check_not_retired(unsigned port, uint8_t id, uint64_t addr, unsigned len, const char* what);
-  unsigned pick_error(bool allow_decerr);
+  unsigned pick_error();
   bool class_of_ring(uint64_t addr, unsigned& cls) const;
   bool class_of_bitmap(uint64_t addr, unsigned& cls, uint64_t& first_slot) const;
   uint64_t slots(unsigned cls) const { return cls == 0 ? layout.frame_count : layout.class_slot_count[cls]; }
@@ -139,9 +149,7 @@ void WriteRespRun::setup() {
     pool.insert(pool.end(), group->begin(), group->end());
 }
 
-unsigned WriteRespRun::pick_error(bool allow_decerr) {
-  return allow_decerr && bench.rng.chance(30) ? kDecerr : kSlverr;
-}
+unsigned WriteRespRun::pick_error() { return bench.rng.chance(30) ? kDecerr : kSlverr; }
 
 bool WriteRespRun::class_of_ring(uint64_t addr, unsigned& cls) const {
   uint64_t base = layout.ring_base + 128;
@@ -189,8 +197,9 @@ void WriteRespRun::check_not_retired(unsigned port, uint8_t id, uint64_t addr, u
 
 void WriteRespRun::near_burst(uint8_t id, uint64_t addr, unsigned len, const std::vector<std::vector<uint8_t>>& strobe,
                               unsigned& resp, bool& land) {
-  if (!injecting || resp != kOkay) return;
+  if ((!injecting && !arm_frame) || resp != kOkay) return;
   unsigned unit = unit_of(id);
+  if (!injecting && !frame_write(id)) return;
   uint64_t table_end = layout.table_base + 16 * layout.page_count;
   uint64_t frames_end = layout.frame_base + 4096 * layout.frame_count;
   FailedBurst failed{id, addr, len, kOkay, false, bench.cycle};
@@ -219,16 +228,19 @@ void WriteRespRun::near_burst(uint8_t id, uint64_t addr, unsigned len, const std
   if (unit == kUnitHost && addr >= layout.frame_base && addr < frames_end) {
     auto owner = frame_owner.find((addr - layout.frame_base) / 4096);
     if (owner == frame_owner.end() || bench.rng.below(1000) >= host_rate) return;
-    failed.resp = resp = pick_error(true);
+    failed.resp = resp = pick_error();
     failed.land = land = resp == kSlverr && bench.rng.chance(40);
     failed.page = owner->second;
     host_failed.push_back(failed);
     open_by_addr[0][addr].push_back(&host_failed.back());
   } else if (frame_write(id) && addr >= layout.frame_base && addr < frames_end) {
     // One failure per job, so each one is a report and a retire of its own
-    if (bench.cycle < quiet_until[0][id & 7] || bench.rng.below(1000) >= frame_rate) return;
+    if (arm_frame)
+      arm_frame = false;
+    else if (bench.cycle < quiet_until[0][id & 7] || bench.rng.below(1000) >= frame_rate)
+      return;
     quiet_until[0][id & 7] = bench.cycle + 4000;
-    failed.resp = resp = pick_error(true);
+    failed.resp = resp = pick_error();
     failed.land = land = bench.rng.chance(50);
     frame_failed.push_back(failed);
     open_by_addr[0][addr].push_back(&frame_failed.back());
@@ -239,7 +251,7 @@ void WriteRespRun::near_burst(uint8_t id, uint64_t addr, unsigned len, const std
     if (!ring && !class_of_bitmap(addr, cls, first_slot)) return;
     ring_seen += ring;
     if (bench.rng.below(1000) >= (ring ? ring_rate : bitmap_rate)) return;
-    failed.resp = resp = pick_error(true);
+    failed.resp = resp = pick_error();
     failed.land = land = bench.rng.chance(50);
     alloc_failed.push_back(failed);
     open_by_addr[0][addr].push_back(&alloc_failed.back());
@@ -323,6 +335,52 @@ void WriteRespRun::pop_log() {
               (unsigned long long)bench.cycle, entry.code, entry.source, (unsigned long long)entry.page,
               entry.syndrome, entry.quarantined);
     log.push_back(entry);
+  }
+}
+
+// A demand promotion whose first frame write fails, once for a read and once for a write
+void WriteRespRun::failed_promotions() {
+  std::vector<uint64_t> far_now;
+  for (uint64_t page : pool)
+    if (job_pages.count(page) && unpack_fields(secded_decode(bench.read_raw_entry(page)).corrected).state == kFar)
+      far_now.push_back(page);
+  TB_CHECK(far_now.size() >= 2, "only %zu FAR pages left for the failed promotions", far_now.size());
+
+  for (unsigned i = 0; i < 2; i++) {
+    uint64_t page = far_now[i];
+    size_t failed_before = frame_failed.size();
+    bool write = i == 1;
+    auto txn = write ? line_write(bench.rng, 3, page, 0, 64) : line_read(3, page, 0, 64);
+    arm_frame = true;
+    txns.push_back(txn);
+    bench.host.push(txn);
+    bench.drain(400000);
+    bench.run(3000);
+    pop_log();
+    TB_CHECK(!arm_frame && frame_failed.size() == failed_before + 1, "the promotion of page %#llx wrote no frame",
+             (unsigned long long)page);
+    arm_frame = false;
+
+    uint32_t status = bench.command(MTC_OP_FLUSH);
+    TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "FLUSH ended with an error (CMD_STATUS %#x)", status);
+    EntryFields fields = unpack_fields(secded_decode(bench.read_raw_entry(page)).corrected);
+    tb_note("write_resp: %s of FAR page %#llx whose promotion failed a frame write: %s, page %s afterwards",
+            write ? "write" : "read", (unsigned long long)page,
+            write ? (txn->bresp == kOkay ? "OKAY" : "SLVERR")
+                  : (txn->poisoned_beats() ? "some beats poisoned" : "every beat with data"),
+            state_name(fields.state));
+    promotion_outcomes.push_back({page, txn, fields.state});
+  }
+}
+
+// The page stays FAR, and a write waiting for the promotion answers SLVERR
+void WriteRespRun::check_failed_promotions() {
+  for (auto& outcome : promotion_outcomes) {
+    TB_CHECK(outcome.state == kFar, "page %#llx is %s after a promotion that failed its frame write",
+             (unsigned long long)outcome.page, state_name(outcome.state));
+    if (outcome.txn->write)
+      TB_CHECK(outcome.txn->bresp == kSlverr, "write to page %#llx answered %u after its promotion failed",
+               (unsigned long long)outcome.page, outcome.txn->bresp);
   }
 }
 
@@ -510,7 +568,7 @@ void WriteRespRun::check_job_pages() {
   std::map<uint64_t, uint64_t> first_report;
   for (auto& entry : log)
     if (entry.code == MTC_ERR_NEAR_SLVERR && entry.source == MTC_SRC_MIGRATE) first_report.emplace(entry.page, 0);
-  unsigned poisoned = 0, failed = 0;
+  unsigned poisoned = 0, failed = 0, promotion_reads = 0;
   for (auto& txn : txns) {
     uint64_t page = txn->page();
     if (!job_pages.count(page) && !zero_page_set.count(page)) continue;
@@ -520,8 +578,10 @@ void WriteRespRun::check_job_pages() {
              txn->write ? "write" : "read", (unsigned long long)page, (unsigned long long)txn->addr);
     poisoned += !txn->write;
     failed += txn->write;
+    promotion_reads += !txn->write && job_pages.count(page);
   }
-  tb_note("write_resp: %u reads and %u writes of job pages failed with their job", poisoned, failed);
+  tb_note("write_resp: %u reads and %u writes failed with their job, %u of the reads on pages that were never ZERO",
+          poisoned, failed, promotion_reads);
 }
 
 // Quarantined pages are exactly the ZERO pages whose fill failed, and no page keeps a retired frame or sector
@@ -617,7 +677,12 @@ TOP_TEST(corrupt_write_resp) {
       bench.apb_write(MTC_HIGH_WATERMARK, layout.frame_count);
       bench.apb_write(MTC_LOW_WATERMARK, layout.frame_count);
       bench.run(120000);
+      bench.enable(true, false);
+      bench.run(20000);
+      bench.audit();
       run.pop_log();
+      sweep_on(bench);
+      bench.apb_write(MTC_HIGH_WATERMARK, layout.frame_count);
       bench.apb_write(MTC_LOW_WATERMARK, 0);
       run.touch_all();
       run.pop_log();
@@ -630,6 +695,7 @@ TOP_TEST(corrupt_write_resp) {
   bench.enable(true, false);
   bench.run(20000);
   bench.drain(400000);
+  bench.audit();
   run.read_back();
   uint32_t status = bench.command(MTC_OP_FLUSH);
   TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "FLUSH ended with an error (CMD_STATUS %#x)", status);
@@ -646,5 +712,40 @@ TOP_TEST(corrupt_write_resp) {
           counters[MTC_CNT_PREEMPT]);
   tb_note("corrupt_write_resp: %llu lines of failed host writes, %llu of them settled by a later read",
           (unsigned long long)bench.model.stats.uncertain, (unsigned long long)bench.model.stats.resolved);
+  bench.audit();
+}
+
+// A demand promotion fails its first frame write, under a read and then under a write
+TOP_TEST(write_resp_failed_promotion) {
+  Layout& layout = bench.model.layout;
+  layout.page_count = 4352;
+  layout.frame_count = 512;
+  WriteRespRun run(bench);
+  run.trace = bench.args.has("trace_corrupt");
+  run.setup();
+  run.attach();
+  bench.start(false);
+  bench.enable(true, false);
+
+  run.failed_promotions();
+  auto counters = bench.read_counters();
+  run.pop_log();
+  unsigned near_reports = 0, retired = 0;
+  for (auto& entry : run.log) {
+    if (entry.code == MTC_ERR_NEAR_SLVERR)
+      TB_CHECK(entry.source == MTC_SRC_MIGRATE && !entry.quarantined, "NEAR_SLVERR from source %u quarantined %d",
+               entry.source, entry.quarantined);
+    else
+      TB_CHECK(entry.code == MTC_ERR_RETIRED, "log entry with code %u for page %#llx", entry.code,
+               (unsigned long long)entry.page);
+    near_reports += entry.code == MTC_ERR_NEAR_SLVERR;
+    retired += entry.code == MTC_ERR_RETIRED;
+  }
+  tb_note("write_resp_failed_promotion: NEAR_SLVERR %u, RETIRED %u, PROMOTION %u", near_reports, retired,
+          counters[MTC_CNT_PROMOTION]);
+  TB_CHECK(near_reports == 2 && retired == 2, "%u NEAR_SLVERR and %u RETIRED reports for two failed frame writes",
+           near_reports, retired);
+  run.check_failed_promotions();
+  run.check_table();
   bench.audit();
 }
