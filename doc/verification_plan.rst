@@ -137,8 +137,9 @@ until a read tells them apart. From then on the line has one value, so a
 later read that returns the other one fails. A retired frame must never
 again be read by the host or a demotion or written by the host, and a
 retired sector never read or written, which the testbench checks at every AR
-and AW. At the end we stop the sweep, read every page whole, flush the cache and
-audit the table. Every failed frame or far write must give exactly one
+and AW. The table is audited after the demotion storm, while many pages are
+FAR. At the end we stop the sweep, audit the table again, read every page
+whole, flush the cache and audit it a third time. Every failed frame or far write must give exactly one
 ``ErrRetired`` report, a failed frame write one ``ErrNearSlverr`` report from
 the migration engine (a preempted promotion may give none), and a failed far
 write at most one ``ErrFarSlverr``. A read or write of a page that jobs move
