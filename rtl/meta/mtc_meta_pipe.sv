@@ -153,21 +153,48 @@ module mtc_meta_pipe
     end
   end
 
+  // The grant above also selects the request payload, and mapping buffers
+  // that load before any ready output could be taken. The readys therefore
+  // come from their own copy of the round robin, kept on a one-hot pointer so
+  // that synthesis cannot merge the two copies back into one.
+  logic [Ports-1:0] rr_onehot_q;
+  logic [Ports-1:0] ready_grant;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      ready_grant[port] = 1'b0;
+      for (int distance = 0; distance < Ports; distance++) begin
+        logic others_idle;
+        others_idle = 1'b1;
+        for (int step = 1; step <= distance; step++) begin
+          others_idle &= !port_valid[(port+Ports-step)%Ports];
+        end
+        ready_grant[port] |= port_valid[port] && others_idle
+            && rr_onehot_q[(port+Ports-distance)%Ports];
+      end
+    end
+  end
+
   assign grant_valid      = (port_grant != '0);
   assign ext_fire         = ext_open && grant_valid;
-  assign host_req_ready_o = ext_open && port_grant[PortHost];
-  assign mig_req_ready_o  = ext_open && port_grant[PortMig];
-  assign ctrl_req_ready_o = ext_open && port_grant[PortCtrl];
+  assign host_req_ready_o = ext_open && ready_grant[PortHost];
+  assign mig_req_ready_o  = ext_open && ready_grant[PortMig];
+  assign ctrl_req_ready_o = ext_open && ready_grant[PortCtrl];
   assign mshr_inject_o    = inject_fill;
   assign walk_accept_o    = inject_walk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q <= '0;
+      rr_q        <= '0;
+      rr_onehot_q <= Ports'(1);
     end else if (ext_fire) begin
-      rr_q <= next_port(grant);
+      rr_q        <= next_port(grant);
+      rr_onehot_q <= {ready_grant[Ports-2:0], ready_grant[Ports-1]};
     end
   end
+
+  `MTC_ASSERT(ReadyGrantCopy, ready_grant == port_grant, clk_i, rst_ni)
+  `MTC_ASSERT(PointerCopy, rr_onehot_q == Ports'(1) << rr_q, clk_i, rst_ni)
 
   // Set of each port's request. A commit or unlock names its job, and the
   // set is that of the locked page.
