@@ -101,16 +101,19 @@ module mtc_comp
   assign finished = (core_q == CoreRun) && !zero_found && !dead_q && done && !flush_i;
   assign abort = flush_i || run_zero || kill || too_long;
 
-  // The datapath sees an abort a cycle late, except a flush, because the abort fans out
-  // to most of its flops. A page does not start in that cycle, and the output buffer
-  // drops what the encoder still sends.
+  // The datapath sees an abort a cycle late, because the abort fans out to most of its
+  // flops. A page does not start in that cycle, and the output buffer drops what the
+  // encoder still sends. The scanner and the encoder also stop in the cycle of a flush.
+  // The match finder does not, because the flush port would otherwise reach its page
+  // buffer read address. It reads the flushed half once more and its sequence is cleared
+  // from the encoder queue.
   assign halt = flush_i || halt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       halt_q <= 1'b0;
     end else begin
-      halt_q <= abort && !flush_i;
+      halt_q <= abort;
     end
   end
   assign page_free = idle_zero || run_zero || too_long || finished;
@@ -220,7 +223,7 @@ module mtc_comp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (start),
-      .abort_i     (halt),
+      .abort_i     (halt_q),
       .page_full_i (page_full),
       .slot_write_i(slot_write),
       .slot_word_i (slot_word),
