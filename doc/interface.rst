@@ -16,10 +16,10 @@ Clock, reset and sizes
 
 The block has one clock (``clk_i``, 400 MHz) and one active-low asynchronous
 reset (``rst_ni``). The reset is synchronized inside the block, so it is
-released two rising edges after ``rst_ni`` goes high. The APB port runs on the
+released three rising edges after ``rst_ni`` goes high. The APB port runs on the
 same clock and reset, so there is a single reset domain.
 
-While reset is asserted and during the two synchronizing cycles every valid
+While reset is asserted and during the three synchronizing cycles every valid
 and ready output is low (``host_awready_o``, ``host_wready_o``,
 ``host_arready_o``, ``host_rvalid_o``, ``host_bvalid_o``, all near and far
 valid and ready outputs, ``apb_pready_o``) and ``irq_o`` is low. No port

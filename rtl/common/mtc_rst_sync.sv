@@ -1,6 +1,6 @@
 // Reset synchronizer: asynchronous assertion, synchronous release
 module mtc_rst_sync #(
-    parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 3
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -10,6 +10,7 @@ module mtc_rst_sync #(
   `include "mtc_assert.svh"
 
   logic [Stages-1:0] sync_q;
+  logic              early_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -19,9 +20,21 @@ module mtc_rst_sync #(
     end
   end
 
-  // One edge ahead of rst_no, for port enable flops that must rise with it
-  assign rst_early_no = sync_q[Stages-2];
+  // The early reset drives every port enable and configuration flop of the
+  // host port, a large net, so it gets its own flop beside the chain. It
+  // samples the same resolved stage as the next chain flop. A second first
+  // stage would not do, because the two could resolve a reset edge in
+  // different cycles and open a port before the logic behind it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q <= 1'b0;
+    end else begin
+      early_q <= sync_q[Stages-3];
+    end
+  end
+
+  assign rst_early_no = early_q;
   assign rst_no       = sync_q[Stages-1];
 
-  `MTC_ASSERT_INIT(EnoughStages, Stages >= 2)
+  `MTC_ASSERT_INIT(EnoughStages, Stages >= 3)
 endmodule

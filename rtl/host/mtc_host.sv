@@ -48,10 +48,10 @@ module mtc_host
 );
   `include "mtc_assert.svh"
 
-  // Every ready and valid output is gated by a port enable flop. It is reset
-  // by the first synchronizer stage and set on the next edge, so it rises on
-  // the same edge that releases rst_ni, and the ports accept a transfer in
-  // the first cycle after release without a path from the reset net.
+  // Every ready and valid output is gated by a port enable flop. Its reset
+  // is released one edge ahead of rst_ni and it is set on the next edge, so
+  // it rises on the same edge that releases rst_ni, and the ports accept a
+  // transfer in the first cycle after release without a path from that net.
   logic active;
   logic active_q;
   logic r_valid;

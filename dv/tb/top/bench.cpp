@@ -207,7 +207,7 @@ void Bench::step() {
   top->eval();
   if (in_reset_) {
     if (strict_reset || reset_cycles_ > 0) check_reset_outputs("in reset");
-  } else if (out_of_reset < 2) {
+  } else if (out_of_reset < 3) {
     check_reset_outputs("in the synchronizing cycles after reset");
   } else {
     check_always();
