@@ -70,11 +70,12 @@ metadata unit meets timing.
    * - Path
      - Reason
    * - ``mtc_top``, ``u_rst_sync.sync_q[0]`` to ``sync_q[1]``, -2,261.5 ps
-     - The first synchronizer stage also drives the host port's early reset,
+     - The first synchronizer stage also drove the host port's early reset,
        one unbuffered net of the whole port until placement, and its load
-       falls on the data path into the second stage. The flow buffers the
-       net at placement. Giving the early reset its own flop would keep the
-       load off the synchronizer chain.
+       fell on the data path into the second stage. The early reset now has
+       its own flop beside the chain, and the synchronized reset a third
+       stage. The whole block has not been synthesized since, so the figure
+       is from the earlier RTL.
    * - ``mtc_top``, ``u_host/u_write/entry_q`` to the address pins of the
        metadata way RAMs, -142.3 ps
      - A write tracker's page goes through the replay pick, the host's

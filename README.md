@@ -154,9 +154,10 @@ of them in ABC.
 
 Three paths fail, each listed in the known issues. The worst is an artifact
 of timing before placement. The first stage of the reset synchronizer also
-drives the early reset of the host port, an unbuffered net until placement,
-and its load sits on the data path into the second stage. The other two are
-real. A host write tracker's page reaches the metadata cache's way RAM
+drove the early reset of the host port, an unbuffered net until placement,
+and its load sat on the data path into the second stage. The early reset now
+has its own flop, but the whole block has not been synthesized since. The
+other two are real. A host write tracker's page reaches the metadata cache's way RAM
 addresses through the stage 0 pick (-142.3 ps), and the AR size port reaches
 the read tracker's staged hazard set (-34.7 ps). Within the block every other
 unit meets 2,500 ps, with its worst endpoint at +71.3 ps in `mtc_decomp`,
