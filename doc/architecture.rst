@@ -105,6 +105,10 @@ unlock of a write promotion that timed out carries a flag, and a host write
 waiting for that page (or hearing that wake-up while its retry answer is on
 its way) answers SLVERR instead of re-issuing.
 
+Stage 0 picks a port round robin. The grant that selects the request payload
+carries a large load, so the port readys come from a second copy of the
+grant with its own one-hot pointer, and assertions keep the two equal.
+
 Stage 0 reads the set from the four way RAMs (tag and entry) and from a
 masked 1R1W register file that holds every flag of the set: valid, dirty,
 referenced and incompressible for each way, and the three PLRU bits. A word

@@ -95,15 +95,6 @@ metadata unit meets timing.
        The same paths passed with 2.3 ps to spare in a run made before the
        one-hot match end, the slot write enable without the abort and the
        two changes to the literal deadline.
-   * - ``mtc_meta``, a request valid of one port to the ready of another
-       (``ctrl_req_i`` to ``host_req_ready_o``, -43.6 ps, to
-       ``mig_req_ready_o``, -23.0 ps, and ``host_req_i`` to
-       ``ctrl_req_ready_o``, -4.2 ps)
-     - The round-robin grant of stage 0 also selects the request payload,
-       and mapping drives that load through a chain of six buffers, after
-       which the ready outputs are taken. Selecting the payload in stage 1
-       from registered port requests would take the load off the grant. It
-       has not been built.
    * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
        ``src_rsp_o``, -20 ps. After CTS in ``make pnr
        MTC_UNIT=mtc_near_arb``, -345 ps from a source's request valid
@@ -284,9 +275,13 @@ Open weaknesses
        synth MTC_UNIT=mtc_host`` limited to register paths). The paths that
        fail start at ports and are listed under failing timing paths.
    * - Metadata timing
-     - ``make synth MTC_UNIT=mtc_meta`` passes every register-to-register
-       path at 2,500 ps before placement, the worst with 550 ps (a stage 1
-       flag write to its register file). Stage 1 (tag compare, flag and lock
+     - ``make synth MTC_UNIT=mtc_meta`` passes every path at 2,500 ps
+       before placement, the worst with 141.5 ps to spare (``host_req_i``
+       to the way RAM address pins). The port readys come from their own
+       copy of the round-robin grant and have 248.5 ps or more. Before that
+       copy, a request valid of one port failed to the ready of another by
+       up to 43.6 ps. The worst path that starts at a register has
+       383.4 ps (to the write enable of the flag register file). Stage 1 (tag compare, flag and lock
        lookups, MSHR and victim matches and the decision) is not pipelined,
        so the hit keeps its 6 cycles (``top_perf_hit_latency``). The paths that
        failed in the first run of that target were the table entry address
