@@ -39,6 +39,7 @@ module mtc_comp
   comp_result_t                             pending_q;
   comp_result_t                             outcome;
   logic                                     start;
+  logic                                     match_start;
   logic                                     abort;
   logic                                     halt_q;
   logic                                     halt;
@@ -92,8 +93,9 @@ module mtc_comp
   // new page starts until that register is empty.
   assign zero_found = page_full && page_zero;
   assign idle_zero = (core_q == CoreIdle) && zero_found && !pending_q.valid && !flush_i;
-  assign start      = (core_q == CoreIdle) && (page_lines != '0) && !zero_found &&
-                      !pending_q.valid && !flush_i && !halt_q;
+  assign match_start = (core_q == CoreIdle) && (page_lines != '0) && !zero_found &&
+                       !pending_q.valid && !halt_q;
+  assign start = match_start && !flush_i;
   assign run_zero = (core_q == CoreRun) && zero_found && !flush_i;
   assign kill = (core_q == CoreRun) && !dead_q && !zero_found && (overflow || hopeless);
   assign too_long   = (core_q == CoreRun) && !zero_found && page_full &&
@@ -104,9 +106,9 @@ module mtc_comp
   // The datapath sees an abort a cycle late, because the abort fans out to most of its
   // flops. A page does not start in that cycle, and the output buffer drops what the
   // encoder still sends. The scanner and the encoder also stop in the cycle of a flush.
-  // The match finder does not, because the flush port would otherwise reach its page
-  // buffer read address. It reads the flushed half once more and its sequence is cleared
-  // from the encoder queue.
+  // The match finder does not, and it may even start in that cycle, because the flush
+  // port would otherwise reach its page buffer read address. It stops a cycle later,
+  // and a sequence it sends meanwhile is cleared from the encoder queue.
   assign halt = flush_i || halt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -222,7 +224,7 @@ module mtc_comp
   mtc_comp_match u_match (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (start),
+      .start_i     (match_start),
       .abort_i     (halt_q),
       .page_full_i (page_full),
       .slot_write_i(slot_write),
