@@ -317,12 +317,16 @@ The page buffer drives the macro address pins from its own copies of the
 half flops, one per read port and one for the writes, and registers its full,
 zero and line-count outputs from the next state. The abort of a page (zero
 page, stream too long) reaches the scan, the finder and the encoder a cycle
-late, because it fans out to most of their flops. A flush still acts at once.
-No page starts in the cycle of a late abort. A chunk that the encoder still
-sends in it lands in the half being written, which holds no result, and the
-output buffer starts that half again with the next page. For the same reason
-the window slots of the finder are written without the abort in their
-enable, and the finder ignores a slot written in an abort cycle.
+late, because it fans out to most of their flops. A flush stops the scan and
+the encoder at once and the finder a cycle later, which keeps the flush port
+off the finder's read address. The finder may even start a page in the flush
+cycle. It reads the flushed half once more, and a sequence it sends in that
+time is cleared from the encoder queue. No page starts in the cycle of a late
+abort. A chunk that the encoder still sends in it lands in the half being
+written, which holds no result, and the output buffer starts that half again
+with the next page. For the same reason the window slots of the finder are
+written without the abort in their enable, and the finder ignores a slot
+written in an abort cycle.
 
 The loop from the page buffer read data through the compare and the chain
 pick to the next read address is what sets the finder's rate, so it stays in
