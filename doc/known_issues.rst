@@ -88,13 +88,6 @@ metadata unit meets timing.
      - The AR size sets the byte range that the hazard compare against
        every write tracker uses in the handshake cycle, behind the port's
        40% input delay.
-   * - ``mtc_comp``, ``flush_i`` to the match finder's page buffer read
-       addresses and enable and to ``u_match.source_q``, -68 to -6 ps
-     - The flush port carries 40% of the period as input delay, and the
-       netlist still routes it through the finder's read address logic.
-       The same paths passed with 2.3 ps to spare in a run made before the
-       one-hot match end, the slot write enable without the abort and the
-       two changes to the literal deadline.
    * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
        ``src_rsp_o``, -20 ps. After CTS in ``make pnr
        MTC_UNIT=mtc_near_arb``, -345 ps from a source's request valid
@@ -171,13 +164,18 @@ Open weaknesses
        would avoid this, but needs the CRC to be advanced over the run's
        length when the header is known.
    * - Compressor timing
-     - Every path of ``make synth MTC_UNIT=mtc_comp`` that starts at a
-       register or a macro meets 2,500 ps before placement, the worst with
-       691 ps to spare (124,701 cells, 64 ``fakeregfile_128x64``). Only
-       paths from the ``flush_i`` port fail (see the failing timing paths).
-       The loop from the page buffer read data through the compare and the
-       chain pick to the next read address arrives at 1,558 ps (842 ps of
-       slack, from an OpenSTA query on the same netlist). A quick run
+     - Every path of ``make synth MTC_UNIT=mtc_comp`` meets 2,500 ps before
+       placement, the worst with 538.5 ps to spare, from the finder's
+       ``cur_q`` to the page buffer read address (125,038 cells, 64
+       ``fakeregfile_128x64``). The ``flush_i`` paths to the finder's read
+       address failed by up to 68 ps, and by 180.4 ps in a run with only the
+       abort taken off the port, because the flush also gated the finder's
+       start. The finder now sees a flush only through the registered halt,
+       and the worst ``flush_i`` path has 674.5 ps. In an earlier run
+       the loop from the page buffer read data through the compare and the
+       chain pick to the next read address arrived at 1,558 ps (842 ps of
+       slack, from an OpenSTA query on that netlist), and the worst register
+       path had 691 ps. It was not queried on the new netlist. A quick run
        outside the make targets with global placement, on the compressor
        before these changes, had put that loop 1.5 ns short. The unit has not
        been placed since, so that loop is the path to check first after

@@ -171,15 +171,15 @@ failing port paths below do not fail in the block.
 | `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 | 23 s |
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
 | `mtc_migrate` | 67,750 | 9,723 | none | +281 | 0 | 228 s |
-| `mtc_comp` | 124,701 | 32,117 | 64 `fakeregfile_128x64` | -67.7 | 45 | 745 s |
+| `mtc_comp` | 125,038 | 32,242 | 64 `fakeregfile_128x64` | +538.5 | 0 | 661 s (23 min wall on a loaded machine) |
 | `mtc_alloc` | 102,136 | 12,957 | none | +6.5 | 0 | 413 s |
 | `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
 | `mtc_host` | 225,570 | 35,234 | 25 `fakeregfile_64x64` | -239 | 829 | 1,046 s |
 | `mtc_meta` | 70,078 | 63,910 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | +141.5 | 0 | 354 s (10 min 46 s wall on a loaded machine) |
 
 The unit rows are from `make synth MTC_UNIT=...`. Those of `mtc_alloc`,
-`mtc_host` and `mtc_meta` were run hierarchically, the others flat, before
-the hierarchical setting became the default. A unit's ports carry the same 40% budget as the
+`mtc_host`, `mtc_meta` and `mtc_comp` were run hierarchically, the others
+flat, before the hierarchical setting became the default. A unit's ports carry the same 40% budget as the
 block's, so a combinational path from an input to an output of a unit has
 only 450 ps, and most of the failing unit paths start at a port. Each is
 listed in the known issues.
