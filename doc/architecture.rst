@@ -105,6 +105,10 @@ unlock of a write promotion that timed out carries a flag, and a host write
 waiting for that page (or hearing that wake-up while its retry answer is on
 its way) answers SLVERR instead of re-issuing.
 
+Stage 0 picks a port round robin. The grant that selects the request payload
+carries a large load, so the port readys come from a second copy of the
+grant with its own one-hot pointer, and assertions keep the two equal.
+
 Stage 0 reads the set from the four way RAMs (tag and entry) and from a
 masked 1R1W register file that holds every flag of the set: valid, dirty,
 referenced and incompressible for each way, and the three PLRU bits. A word
@@ -313,12 +317,16 @@ The page buffer drives the macro address pins from its own copies of the
 half flops, one per read port and one for the writes, and registers its full,
 zero and line-count outputs from the next state. The abort of a page (zero
 page, stream too long) reaches the scan, the finder and the encoder a cycle
-late, because it fans out to most of their flops. A flush still acts at once.
-No page starts in the cycle of a late abort. A chunk that the encoder still
-sends in it lands in the half being written, which holds no result, and the
-output buffer starts that half again with the next page. For the same reason
-the window slots of the finder are written without the abort in their
-enable, and the finder ignores a slot written in an abort cycle.
+late, because it fans out to most of their flops. A flush stops the scan and
+the encoder at once and the finder a cycle later, which keeps the flush port
+off the finder's read address. The finder may even start a page in the flush
+cycle. It reads the flushed half once more, and a sequence it sends in that
+time is cleared from the encoder queue. No page starts in the cycle of a late
+abort. A chunk that the encoder still sends in it lands in the half being
+written, which holds no result, and the output buffer starts that half again
+with the next page. For the same reason the window slots of the finder are
+written without the abort in their enable, and the finder ignores a slot
+written in an abort cycle.
 
 The loop from the page buffer read data through the compare and the chain
 pick to the next read address is what sets the finder's rate, so it stays in

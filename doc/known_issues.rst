@@ -98,11 +98,12 @@ metadata unit meets timing.
    * - Path
      - Reason
    * - ``mtc_top``, ``u_rst_sync.sync_q[0]`` to ``sync_q[1]``, -2,261.5 ps
-     - The first synchronizer stage also drives the host port's early reset,
+     - The first synchronizer stage also drove the host port's early reset,
        one unbuffered net of the whole port until placement, and its load
-       falls on the data path into the second stage. The flow buffers the
-       net at placement. Giving the early reset its own flop would keep the
-       load off the synchronizer chain.
+       fell on the data path into the second stage. The early reset now has
+       its own flop beside the chain, and the synchronized reset a third
+       stage. The whole block has not been synthesized since, so the figure
+       is from the earlier RTL.
    * - ``mtc_top``, ``u_host/u_write/entry_q`` to the address pins of the
        metadata way RAMs, -142.3 ps
      - A write tracker's page goes through the replay pick, the host's
@@ -115,22 +116,6 @@ metadata unit meets timing.
      - The AR size sets the byte range that the hazard compare against
        every write tracker uses in the handshake cycle, behind the port's
        40% input delay.
-   * - ``mtc_comp``, ``flush_i`` to the match finder's page buffer read
-       addresses and enable and to ``u_match.source_q``, -68 to -6 ps
-     - The flush port carries 40% of the period as input delay, and the
-       netlist still routes it through the finder's read address logic.
-       The same paths passed with 2.3 ps to spare in a run made before the
-       one-hot match end, the slot write enable without the abort and the
-       two changes to the literal deadline.
-   * - ``mtc_meta``, a request valid of one port to the ready of another
-       (``ctrl_req_i`` to ``host_req_ready_o``, -43.6 ps, to
-       ``mig_req_ready_o``, -23.0 ps, and ``host_req_i`` to
-       ``ctrl_req_ready_o``, -4.2 ps)
-     - The round-robin grant of stage 0 also selects the request payload,
-       and mapping drives that load through a chain of six buffers, after
-       which the ready outputs are taken. Selecting the payload in stage 1
-       from registered port requests would take the load off the grant. It
-       has not been built.
    * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
        ``src_rsp_o``, -20 ps. After CTS in ``make pnr
        MTC_UNIT=mtc_near_arb``, -345 ps from a source's request valid
@@ -207,13 +192,18 @@ Open weaknesses
        would avoid this, but needs the CRC to be advanced over the run's
        length when the header is known.
    * - Compressor timing
-     - Every path of ``make synth MTC_UNIT=mtc_comp`` that starts at a
-       register or a macro meets 2,500 ps before placement, the worst with
-       691 ps to spare (124,701 cells, 64 ``fakeregfile_128x64``). Only
-       paths from the ``flush_i`` port fail (see the failing timing paths).
-       The loop from the page buffer read data through the compare and the
-       chain pick to the next read address arrives at 1,558 ps (842 ps of
-       slack, from an OpenSTA query on the same netlist). A quick run
+     - Every path of ``make synth MTC_UNIT=mtc_comp`` meets 2,500 ps before
+       placement, the worst with 538.5 ps to spare, from the finder's
+       ``cur_q`` to the page buffer read address (125,038 cells, 64
+       ``fakeregfile_128x64``). The ``flush_i`` paths to the finder's read
+       address failed by up to 68 ps, and by 180.4 ps in a run with only the
+       abort taken off the port, because the flush also gated the finder's
+       start. The finder now sees a flush only through the registered halt,
+       and the worst ``flush_i`` path has 674.5 ps. In an earlier run
+       the loop from the page buffer read data through the compare and the
+       chain pick to the next read address arrived at 1,558 ps (842 ps of
+       slack, from an OpenSTA query on that netlist), and the worst register
+       path had 691 ps. It was not queried on the new netlist. A quick run
        outside the make targets with global placement, on the compressor
        before these changes, had put that loop 1.5 ns short. The unit has not
        been placed since, so that loop is the path to check first after
@@ -319,9 +309,13 @@ Open weaknesses
        synth MTC_UNIT=mtc_host`` limited to register paths). The paths that
        fail start at ports and are listed under failing timing paths.
    * - Metadata timing
-     - ``make synth MTC_UNIT=mtc_meta`` passes every register-to-register
-       path at 2,500 ps before placement, the worst with 550 ps (a stage 1
-       flag write to its register file). Stage 1 (tag compare, flag and lock
+     - ``make synth MTC_UNIT=mtc_meta`` passes every path at 2,500 ps
+       before placement, the worst with 141.5 ps to spare (``host_req_i``
+       to the way RAM address pins). The port readys come from their own
+       copy of the round-robin grant and have 248.5 ps or more. Before that
+       copy, a request valid of one port failed to the ready of another by
+       up to 43.6 ps. The worst path that starts at a register has
+       383.4 ps (to the write enable of the flag register file). Stage 1 (tag compare, flag and lock
        lookups, MSHR and victim matches and the decision) is not pipelined,
        so the hit keeps its 6 cycles (``top_perf_hit_latency``). The paths that
        failed in the first run of that target were the table entry address

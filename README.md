@@ -154,9 +154,10 @@ of them in ABC.
 
 Three paths fail, each listed in the known issues. The worst is an artifact
 of timing before placement. The first stage of the reset synchronizer also
-drives the early reset of the host port, an unbuffered net until placement,
-and its load sits on the data path into the second stage. The other two are
-real. A host write tracker's page reaches the metadata cache's way RAM
+drove the early reset of the host port, an unbuffered net until placement,
+and its load sat on the data path into the second stage. The early reset now
+has its own flop, but the whole block has not been synthesized since. The
+other two are real. A host write tracker's page reaches the metadata cache's way RAM
 addresses through the stage 0 pick (-142.3 ps), and the AR size port reaches
 the read tracker's staged hazard set (-34.7 ps). Within the block every other
 unit meets 2,500 ps, with its worst endpoint at +71.3 ps in `mtc_decomp`,
@@ -170,15 +171,15 @@ failing port paths below do not fail in the block.
 | `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 | 23 s |
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
 | `mtc_migrate` | 67,750 | 9,723 | none | +281 | 0 | 228 s |
-| `mtc_comp` | 124,701 | 32,117 | 64 `fakeregfile_128x64` | -67.7 | 45 | 745 s |
+| `mtc_comp` | 125,038 | 32,242 | 64 `fakeregfile_128x64` | +538.5 | 0 | 661 s (23 min wall on a loaded machine) |
 | `mtc_alloc` | 102,136 | 12,957 | none | +6.5 | 0 | 413 s |
 | `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
 | `mtc_host` | 225,570 | 35,234 | 25 `fakeregfile_64x64` | -239 | 829 | 1,046 s |
-| `mtc_meta` | 65,980 | 63,549 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -43.6 | 3 | 598 s |
+| `mtc_meta` | 70,078 | 63,910 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | +141.5 | 0 | 354 s (10 min 46 s wall on a loaded machine) |
 
-The unit rows are from `make synth MTC_UNIT=...`. Those of `mtc_alloc` and
-`mtc_host` were run hierarchically, the others flat, before the hierarchical
-setting became the default. A unit's ports carry the same 40% budget as the
+The unit rows are from `make synth MTC_UNIT=...`. Those of `mtc_alloc`,
+`mtc_host`, `mtc_meta` and `mtc_comp` were run hierarchically, the others
+flat, before the hierarchical setting became the default. A unit's ports carry the same 40% budget as the
 block's, so a combinational path from an input to an output of a unit has
 only 450 ps, and most of the failing unit paths start at a port. Each is
 listed in the known issues.
