@@ -93,6 +93,7 @@ module mtc_migrate_job
   logic [31:0] timer_q, timer_d;
   logic timer_run_q, timer_run_d;
   logic expired_q, expired_d;
+  logic failed_q, failed_d;
   logic [WriteWaitW-1:0] write_wait_q, write_wait_d;
   logic drain_sent_q, drain_sent_d;
   logic preempted_q, preempted_d;
@@ -519,6 +520,9 @@ module mtc_migrate_job
   // compressor
   assign admitted_d = !start && (admitted_q || stat_i.holds);
 
+  // Any error report of the job marks it failed until the next start
+  assign failed_d   = !start && (failed_q || err_main_d.valid);
+
   // Watchdog
   always_comb begin
     timer_run_d  = timer_run_q;
@@ -579,6 +583,7 @@ module mtc_migrate_job
       drain_sent_q  <= 1'b0;
       preempted_q   <= 1'b0;
       admitted_q    <= 1'b0;
+      failed_q      <= 1'b0;
       parked_q      <= 1'b0;
     end else begin
       state_q       <= state_d;
@@ -610,6 +615,7 @@ module mtc_migrate_job
       drain_sent_q  <= drain_sent_d;
       preempted_q   <= preempted_d;
       admitted_q    <= admitted_d;
+      failed_q      <= failed_d;
       parked_q      <= parked_d;
     end
   end
@@ -625,7 +631,7 @@ module mtc_migrate_job
     meta_req_o.job_kind               = kind_q;
     meta_req_o.op                     = (state_q == StUnlock) ? MetaUnlock : op_q;
     meta_req_o.valid                  = (state_q == StMeta) || (state_q == StUnlock);
-    meta_req_o.fail_writes            = expired_q && (kind_q == JobPromoteWrite);
+    meta_req_o.fail_writes            = (expired_q || failed_q) && (kind_q == JobPromoteWrite);
   end
 
   assign alloc_req_o.valid      = (state_q == StAllocFrame) || (state_q == StAllocSlot);
