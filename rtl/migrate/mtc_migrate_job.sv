@@ -93,7 +93,6 @@ module mtc_migrate_job
   logic [31:0] timer_q, timer_d;
   logic timer_run_q, timer_run_d;
   logic expired_q, expired_d;
-  logic failed_q, failed_d;
   logic [WriteWaitW-1:0] write_wait_q, write_wait_d;
   logic drain_sent_q, drain_sent_d;
   logic preempted_q, preempted_d;
@@ -521,7 +520,10 @@ module mtc_migrate_job
   assign admitted_d = !start && (admitted_q || stat_i.holds);
 
   // Any error report of the job marks it failed until the next start
-  assign failed_d   = !start && (failed_q || err_main_d.valid);
+  logic failed_q;
+  logic failed_d;
+
+  assign failed_d = !start && (failed_q || err_main_d.valid);
 
   // Watchdog
   always_comb begin
