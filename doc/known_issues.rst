@@ -63,20 +63,6 @@ Failing tests
        the same frames out again, and a read returns another page's data
        (design review row R6-7). The order of the procedure, or a check in
        ``SAVE``, has not been decided.
-   * - ``top_write_resp_failed_promotion``
-     - A host write of all 64 lines to a FAR page starts a demand promotion
-       whose first frame write answers SLVERR. The job table asks for the
-       write to answer SLVERR with the page left FAR. The design reports
-       ``NEAR_SLVERR`` and retires the frame, but then replays the write,
-       which starts a second promotion. That one commits, so the write
-       answers OKAY and the page ends NEAR with the write's data. The
-       counters show one ``NEAR_SLVERR`` and one ``RETIRED`` report for each
-       of the test's two failed promotions and one ``PROMOTION`` for the
-       replay. Nothing is lost, but the
-       write hides the error. Either the design must fail the waiting write
-       as it does after a watchdog, or the specification must allow the
-       replay. A read in the same situation behaves as specified: every
-       beat returns data and the page stays FAR.
 
 One proof of ``dv/formal/proofs.list`` is marked known as well, the
 allocator's slot rule (see the allocator slot proof under open weaknesses).
@@ -236,10 +222,7 @@ Open weaknesses
        the two kinds of corruption never meet in one run. Write-backs fail
        at most three times in a row there, and the table region that fails
        for good is left to ``top_meta_wb_slverr``. ``make soak`` does not run
-       the write-response test. A write waiting for a promotion that fails
-       a frame write completes OKAY in the design, which the random test
-       accepts and ``top_write_resp_failed_promotion`` does not (see the
-       failing tests).
+       the write-response test.
    * - Host near SLVERR reports
      - The specification does not say whether a host read with several
        failed lines gives one ``ErrHostNearSlverr`` report or one per line.

@@ -86,15 +86,32 @@ FAR. How it ends depends on how far the decode got.
        frame goes back through the delayed free path if every write answered
        OKAY, and is retired if one failed or is still outstanding then.
 
+Writes waiting for a failed promotion
+-------------------------------------
+
 A host write that waits for a write promotion cannot be completed once the
-promotion has timed out. If it replayed it would find the page FAR, start
-the same promotion and time out again for as long as the far tier stays
-slower than ``JOB_TIMEOUT``. The job's unlock therefore tells the metadata
-unit that the promotion failed, the unlock wake-up carries this, and every
-write waiting on that page answers SLVERR. Reads waiting on the page replay
-as usual. For example, with 800 cycles of far latency and ``JOB_TIMEOUT``
-300, a write to a FAR page answers SLVERR after one timeout and the page
-stays FAR, with its data intact.
+promotion has failed. If it replayed it would find the page FAR and start the
+same promotion again. That one could time out again for as long as the far
+tier stays slower than ``JOB_TIMEOUT``, or it could commit and hide the error
+behind an OKAY. The job's unlock therefore tells the metadata unit that the
+promotion failed, the unlock wake-up carries this, and every write waiting on
+that page answers SLVERR. A write promotion counts as failed once it has
+logged an error of its own, which is one of these:
+
+* its watchdog fired (``ErrJobTimeout``), and the page stays FAR
+* one of its frame writes answered SLVERR or DECERR (``ErrNearSlverr``), and
+  the page stays FAR with its frame retired
+* its decode failed on a CRC, a format check or a far SLVERR, and the page is
+  quarantined
+
+Reads waiting on the page replay as usual. A promotion that found no free
+frame logged nothing, so its write replays and is answered ``RetryNoFrame``
+by the metadata unit. Two examples follow. With 800 cycles of far latency
+and ``JOB_TIMEOUT`` 300, a write to a FAR page answers SLVERR after one
+timeout and the page stays FAR with its data intact
+(``top_timeout_write_far``). A write of all 64 lines to a FAR page whose
+first frame write answers SLVERR also answers SLVERR, and the page stays FAR
+with its old data (``top_write_resp_failed_promotion``).
 
 Demotions on the compressor
 ---------------------------
