@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <deque>
+#include <functional>
 
 #include "mtc_regs.h"
 #include "tests.h"
@@ -407,7 +408,7 @@ void WriteRespRun::check_log(const std::vector<uint32_t>& counters) {
   std::map<unsigned, unsigned> by_code;
   std::map<uint64_t, unsigned> host_reports;
   unsigned migrate_near = 0, far_reports = 0, alloc_near = 0;
-  std::vector<bool> alloc_matched(alloc_failed.size(), false);
+  std::vector<uint32_t> alloc_reports;
   for (auto& entry : log) {
     by_code[entry.code]++;
     switch (entry.code) {
@@ -419,23 +420,9 @@ void WriteRespRun::check_log(const std::vector<uint32_t>& counters) {
         break;
       case MTC_ERR_NEAR_SLVERR:
         if (entry.source == MTC_SRC_ALLOC) {
-          // Ring writes give the class alone, bitmap writes the class and the slot
-          bool found = false;
-          for (size_t i = 0; i < alloc_failed.size() && !found; i++) {
-            if (alloc_matched[i]) continue;
-            unsigned cls;
-            uint64_t first_slot;
-            auto& burst = alloc_failed[i];
-            if (class_of_ring(burst.addr, cls))
-              found = entry.syndrome == (uint32_t(cls) << 29);
-            else if (class_of_bitmap(burst.addr, cls, first_slot))
-              found = (entry.syndrome >> 29) == cls && (entry.syndrome & 0x1fffffff) >= first_slot &&
-                      (entry.syndrome & 0x1fffffff) < first_slot + 512;
-            if (found) alloc_matched[i] = true;
-          }
-          TB_CHECK(found && entry.page == 0,
-                   "allocator NEAR_SLVERR with syndrome %#x page %#llx matches no failed ring or bitmap write",
-                   entry.syndrome, (unsigned long long)entry.page);
+          TB_CHECK(entry.page == 0, "allocator NEAR_SLVERR with syndrome %#x names page %#llx", entry.syndrome,
+                   (unsigned long long)entry.page);
+          alloc_reports.push_back(entry.syndrome);
           alloc_near++;
         } else {
           TB_CHECK(entry.source == MTC_SRC_MIGRATE && (job_pages.count(entry.page) || zero_page_set.count(entry.page)),
@@ -460,6 +447,35 @@ void WriteRespRun::check_log(const std::vector<uint32_t>& counters) {
         tb_fail("log entry with code %u for page %#llx source %u, which no write error explains", entry.code,
                 (unsigned long long)entry.page, entry.source);
     }
+  }
+
+  // Ring writes give the class alone, bitmap writes the class and the slot. Syndrome 0 fits both the class 0
+  // ring and slot 0 of the class 0 bitmap, so reports are paired with failed writes by a full matching, not first fit.
+  auto fits = [&](uint32_t syndrome, const FailedBurst& burst) {
+    unsigned cls;
+    uint64_t first_slot;
+    if (class_of_ring(burst.addr, cls)) return syndrome == (uint32_t(cls) << 29);
+    if (class_of_bitmap(burst.addr, cls, first_slot))
+      return (syndrome >> 29) == cls && (syndrome & 0x1fffffff) >= first_slot &&
+             (syndrome & 0x1fffffff) < first_slot + 512;
+    return false;
+  };
+  std::vector<int> paired(alloc_failed.size(), -1);
+  std::function<bool(size_t, std::vector<bool>&)> pair_report = [&](size_t report, std::vector<bool>& seen) {
+    for (size_t i = 0; i < alloc_failed.size(); i++) {
+      if (seen[i] || !fits(alloc_reports[report], alloc_failed[i])) continue;
+      seen[i] = true;
+      if (paired[i] < 0 || pair_report(size_t(paired[i]), seen)) {
+        paired[i] = int(report);
+        return true;
+      }
+    }
+    return false;
+  };
+  for (size_t report = 0; report < alloc_reports.size(); report++) {
+    std::vector<bool> seen(alloc_failed.size(), false);
+    TB_CHECK(pair_report(report, seen),
+             "allocator NEAR_SLVERR with syndrome %#x matches no failed ring or bitmap write", alloc_reports[report]);
   }
 
   unsigned alloc_dropped = 0, ring_writes = 0, decerr = 0;
