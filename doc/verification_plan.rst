@@ -130,7 +130,9 @@ expects of each are listed below.
    * - allocator ring or bitmap write, SLVERR or DECERR
      - one ``ErrNearSlverr`` report from the allocator with the class (and
        the slot for a bitmap write). A write that did not land may cause one
-       allocator fault, and no slot is given to two pages.
+       allocator fault, and no slot is given to two pages. Reports are paired
+       with failed writes one to one by a full matching, because a report of
+       class 0 and slot 0 fits both a ring write and a bitmap write.
 
 The reference model keeps both values of every line of a failed host write
 until a read tells them apart. From then on the line has one value, so a
