@@ -32,7 +32,8 @@ module mtc_meta
     output near_req_t near_req_o,
     input  near_rsp_t near_rsp_i,
 
-    output err_report_t err_o
+    output err_report_t err_o,
+    output logic        clean_o
 );
   `include "mtc_assert.svh"
   import mtc_meta_pkg::*;
@@ -94,6 +95,7 @@ module mtc_meta
   logic                         scan_read;
   logic         [     SetW-1:0] scan_set;
   logic         [CacheWays-1:0] scan_dirty;
+  logic                         dirtied;
   logic                         pipe_empty;
   logic         [   BlockW-1:0] s1_block;
   logic                         s1_block_hit;
@@ -163,6 +165,7 @@ module mtc_meta
       .scan_read_i           (scan_read),
       .scan_set_i            (scan_set),
       .scan_dirty_o          (scan_dirty),
+      .dirtied_o             (dirtied),
       .empty_o               (pipe_empty),
       .s1_block_o            (s1_block)
   );
@@ -275,6 +278,8 @@ module mtc_meta
   );
 
   // Flush and init
+  logic walker_clean;
+
   mtc_meta_walker u_walker (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -297,12 +302,18 @@ module mtc_meta
       .init_start_o   (init_start),
       .init_busy_i    (init_busy),
       .init_failed_i  (init_failed),
+      .entry_dirtied_i(dirtied),
       .busy_o         (walker_busy),
+      .clean_o        (walker_clean),
       .block_all_o    (block_all),
       .rsp_o          (walker_rsp)
   );
 
   assign ctrl_rsp_o = walker_rsp.valid ? walker_rsp : pipe_ctrl_rsp;
+
+  // A save may proceed. Frees of release commands still queued here count as
+  // unfinished work too, because a reset would leak their frame or slot.
+  assign clean_o    = walker_clean && !dirtied && !free_o.valid;
 
   // Near port
   logic ready_q;

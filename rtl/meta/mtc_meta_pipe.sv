@@ -79,6 +79,7 @@ module mtc_meta_pipe
     input  logic                 scan_read_i,
     input  logic [     SetW-1:0] scan_set_i,
     output logic [CacheWays-1:0] scan_dirty_o,
+    output logic                 dirtied_o,
     output logic                 empty_o,
     output logic [   BlockW-1:0] s1_block_o
 );
@@ -250,7 +251,8 @@ module mtc_meta_pipe
       .clear_i      (clear_i),
       .scan_read_i  (scan_read_i),
       .scan_set_i   (scan_set_i),
-      .scan_dirty_o (scan_dirty_o)
+      .scan_dirty_o (scan_dirty_o),
+      .dirtied_o    (dirtied_o)
   );
 
   logic                                lock_hit;

@@ -29,7 +29,8 @@ module mtc_meta_store
     input  logic                 clear_i,
     input  logic                 scan_read_i,
     input  logic [     SetW-1:0] scan_set_i,
-    output logic [CacheWays-1:0] scan_dirty_o
+    output logic [CacheWays-1:0] scan_dirty_o,
+    output logic                 dirtied_o
 );
   `include "mtc_assert.svh"
 
@@ -234,6 +235,30 @@ module mtc_meta_store
   end
 
   assign plru_o = bits.plru;
+
+  // Entries made dirty. The flags are registered first and compared a cycle
+  // later to keep the check off the stage 1 path. A way rewritten with a new
+  // row counts even when its flags were already dirty, because a fill may
+  // replace a dirty victim with another dirty entry.
+  logic [CacheWays-1:0] new_dirty_q;
+  logic [CacheWays-1:0] old_dirty_q;
+  logic [CacheWays-1:0] rewritten_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_dirty_q <= '0;
+      old_dirty_q <= '0;
+      rewritten_q <= '0;
+    end else begin
+      for (int way = 0; way < CacheWays; way++) begin
+        new_dirty_q[way] <= bits_write && flags_i[way].valid && flags_i[way].dirty;
+        old_dirty_q[way] <= flags_o[way].valid && flags_o[way].dirty;
+        rewritten_q[way] <= write_i && (write_way_i == WayW'(way));
+      end
+    end
+  end
+
+  assign dirtied_o = |(new_dirty_q & (~old_dirty_q | rewritten_q));
 
   // Flush scan copy. The scan holds a word while it steps through its eight
   // sets, so scan_dirty_o follows scan_set_i within the word last read.

@@ -31,8 +31,10 @@ module mtc_meta_walker
     output logic init_start_o,
     input  logic init_busy_i,
     input  logic init_failed_i,
+    input  logic entry_dirtied_i,
 
     output logic      busy_o,
+    output logic      clean_o,
     output logic      block_all_o,
     output meta_rsp_t rsp_o
 );
@@ -73,6 +75,22 @@ module mtc_meta_walker
   assign block_all_o  = (state_q == WalkInitDrain) || (state_q == WalkInitWrite);
   assign clear_o      = (state_q == WalkInitDrain) && pipe_empty_i && mshr_idle_i && victim_empty_i;
   assign init_start_o = clear_o;
+
+  // Dirtied since the last flush started. A flush always runs to its end, so
+  // the bit clear after one means every dirty entry has reached the table.
+  logic dirtied_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirtied_q <= 1'b0;
+    end else if (entry_dirtied_i) begin
+      dirtied_q <= 1'b1;
+    end else if ((state_q == WalkIdle && start_flush_i) || clear_o) begin
+      dirtied_q <= 1'b0;
+    end
+  end
+
+  assign clean_o = !dirtied_q && !busy_o && mshr_idle_i && victim_empty_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,5 +168,6 @@ module mtc_meta_walker
     end
   end
 
+  `MTC_ASSERT(NoDirtyDuringInit, block_all_o |-> !entry_dirtied_i, clk_i, rst_ni)
   `MTC_ASSERT(StartWhenIdle, !((start_flush_i || start_init_i) && busy_o), clk_i, rst_ni)
 endmodule

@@ -48,6 +48,7 @@ module tb_meta;
   near_req_t   near_req;
   near_rsp_t   near_rsp;
   err_report_t err;
+  logic        clean;
 
   mtc_meta u_dut (
     .clk_i           (clk),
@@ -71,7 +72,8 @@ module tb_meta;
     .free_ready_i    (free_ready),
     .near_req_o      (near_req),
     .near_rsp_i      (near_rsp),
-    .err_o           (err)
+    .err_o           (err),
+    .clean_o         (clean)
   );
 
   // ---------------------------------------------------------------------------
@@ -1255,6 +1257,24 @@ module tb_meta;
     int pages;
     pages = 37;
     load_table(64);
+
+    // Save guard flag: set by a hit that dirties an entry, cleared by a flush
+    flush_and_compare(1'b0);
+    run(4);
+    expect_true(clean, "clean after a flush with no traffic");
+    gold[3] = random_near();
+    store_entry(3, encode(gold[3]));
+    lookup(3, 1'b0, 1, rsp);
+    expect_true(rsp.status == MetaStatOk && rsp.fields.referenced, "hit sets the reference bit");
+    run(4);
+    expect_true(!clean, "entry dirtied by a hit after the flush");
+    flush_and_compare(1'b0);
+    run(4);
+    expect_true(clean, "clean after the second flush");
+    lookup(3, 1'b0, 1, rsp);
+    run(4);
+    expect_true(clean, "a hit on a referenced entry dirties nothing");
+
     lookup(3, 1'b0, 1, rsp);
     lookup(5, 1'b1, 2, rsp);
     set_config(pages);
@@ -1269,6 +1289,7 @@ module tb_meta;
         expect_true(memory_entry(page) == encode(gold[page]), $sformatf("entry %0d past the table untouched", page));
       end
     end
+    expect_true(clean, "clean after init");
     lookup(3, 1'b0, 3, rsp);
     expect_true(rsp.status == MetaStatOk && rsp.fields.state == PageZero, "cache invalidated by init");
     set_config(64);
