@@ -46,7 +46,8 @@ module fv_migrate_free
     .page_drain_answer_o(page_drain_answer),
     .page_drain_busy_o  (page_drain_busy),
     .drain_query_o      (drain_query),
-    .drain_busy_i       (drain_busy_i)
+    .drain_busy_i       (drain_busy_i),
+    .idle_o             ()
   );
 
   logic past_valid_q = 1'b0;

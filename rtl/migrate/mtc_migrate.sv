@@ -61,7 +61,8 @@ module mtc_migrate
     input  far_rsp_t  far_rsp_i,
 
     output err_report_t err_o,
-    output mig_events_t events_o
+    output mig_events_t events_o,
+    output logic        idle_o
 );
   `include "mtc_assert.svh"
 
@@ -499,6 +500,8 @@ module mtc_migrate
     for (int j = 0; j < Jobs; j++) drain_page[j] = ctl[j].page;
   end
 
+  logic free_idle;
+
   mtc_migrate_free u_free (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -514,8 +517,22 @@ module mtc_migrate
       .page_drain_answer_o(job_drain_answer),
       .page_drain_busy_o  (job_drain_busy),
       .drain_query_o      (drain_query_o),
-      .drain_busy_i       (drain_busy_i)
+      .drain_busy_i       (drain_busy_i),
+      .idle_o             (free_idle)
   );
+
+  // No job holds a slot and no frame or slot waits to be freed. A job that
+  // gave up its far burst keeps its slot until the burst ends, so it counts.
+  logic jobs_idle;
+
+  always_comb begin
+    jobs_idle = free_idle;
+    for (int j = 0; j < Jobs; j++) begin
+      if (ctl[j].active || stat[j].ids_busy) jobs_idle = 1'b0;
+    end
+  end
+
+  assign idle_o = jobs_idle;
 
   logic slot_free_fire;
 

@@ -27,7 +27,9 @@ module mtc_migrate_free
     output logic                       page_drain_busy_o,
 
     output drain_query_t drain_query_o,
-    input  logic         drain_busy_i
+    input  logic         drain_busy_i,
+
+    output logic idle_o
 );
   `include "mtc_assert.svh"
 
@@ -124,6 +126,7 @@ module mtc_migrate_free
   end
 
   assign queue_pop = (state_q == FrIdle) && !queue_empty;
+  assign idle_o    = (state_q == FrIdle) && queue_empty;
 
   // Drain query port
   logic            own_query;

@@ -119,7 +119,8 @@ module tb_migrate;
       .far_req_o           (far_req),
       .far_rsp_i           (far_rsp),
       .err_o               (err),
-      .events_o            (events)
+      .events_o            (events),
+      .idle_o              ()
   );
 
   int wake_pages[$];
