@@ -15,6 +15,7 @@
 
 #define MTC_STATUS_BUSY      (1u << 0)
 #define MTC_STATUS_LOG_VALID (1u << 1)
+#define MTC_STATUS_JOBS_BUSY (1u << 2)
 
 #define MTC_FREE_FRAMES_MASK 0x03FFFFFFu
 
@@ -39,6 +40,9 @@
 #define MTC_CMD_STATUS_OP_MASK      (0x7u << MTC_CMD_STATUS_OP_SHIFT)
 #define MTC_CMD_STATUS_META_SHIFT   8
 #define MTC_CMD_STATUS_META_MASK    (0x7u << MTC_CMD_STATUS_META_SHIFT)
+#define MTC_CMD_STATUS_META_OK      0u
+#define MTC_CMD_STATUS_META_RETRY   1u
+#define MTC_CMD_STATUS_META_FAILED  3u
 
 /* Interrupts */
 #define MTC_IRQ_STATUS 0x020u

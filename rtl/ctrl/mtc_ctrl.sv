@@ -33,6 +33,10 @@ module mtc_ctrl
     input mig_events_t                   events_i,
     input logic        [FrameCountW-1:0] free_frames_i,
 
+    // save guard
+    input logic jobs_idle_i,
+    input logic meta_clean_i,
+
     // allocator save and restore
     output alloc_cmd_t      alloc_cmd_o,
     input  alloc_cmd_done_t alloc_cmd_done_i,
@@ -133,17 +137,23 @@ module mtc_ctrl
   meta_status_e                  cmd_meta_status_q;
   logic         [          15:0] backoff_q;
 
-  // Registered reports and events
+  // Registered reports, events and idle flags
   err_report_t  [ErrSources-1:0] err_q;
   mig_events_t                   events_q;
+  logic                          jobs_idle_q;
+  logic                          meta_clean_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_q    <= '0;
-      events_q <= '0;
+      err_q        <= '0;
+      events_q     <= '0;
+      jobs_idle_q  <= 1'b1;
+      meta_clean_q <= 1'b0;
     end else begin
-      err_q    <= err_i;
-      events_q <= events_i;
+      err_q        <= err_i;
+      events_q     <= events_i;
+      jobs_idle_q  <= jobs_idle_i;
+      meta_clean_q <= meta_clean_i;
     end
   end
 
@@ -221,7 +231,7 @@ module mtc_ctrl
     case (address)
       AddrId:               read_value = IdValue;
       AddrCtrl:             read_value = {30'd0, cfg_q.migrate_enable, cfg_q.enable};
-      AddrStatus:           read_value = {30'd0, log_valid, cmd_busy};
+      AddrStatus:           read_value = {29'd0, !jobs_idle_q, log_valid, cmd_busy};
       AddrFreeFrames:       read_value = 32'(free_frames_i);
       AddrCmdPage:          read_value = 32'(cmd_page_q);
       AddrCmd:              read_value = 32'(cmd_op_q);
@@ -415,9 +425,15 @@ module mtc_ctrl
   // Command sequencing
   logic        meta_retry;
   logic [15:0] backoff_start;
+  logic        save_refused;
 
-  assign meta_retry    = meta_rsp_i.valid && meta_rsp_i.status == MetaStatRetry;
+  assign meta_retry = meta_rsp_i.valid && meta_rsp_i.status == MetaStatRetry;
   assign backoff_start = (cfg_q.retry_backstop == '0) ? 16'd1 : cfg_q.retry_backstop;
+
+  // A save with a job in flight or an entry dirtied since the last flush
+  // started would lose that work at the reset, so it ends at once instead.
+  assign save_refused  = cmd_state_q == CmdAllocIssue && cmd_op_q == OpSave
+                      && !(jobs_idle_q && meta_clean_q);
 
   always_comb begin
     cmd_state_d = cmd_state_q;
@@ -440,14 +456,17 @@ module mtc_ctrl
       CmdBackoff: begin
         if (backoff_q <= 16'd1) cmd_state_d = CmdMetaIssue;
       end
-      CmdAllocIssue: cmd_state_d = CmdAllocWait;
+      CmdAllocIssue: begin
+        cmd_state_d = save_refused ? CmdIdle : CmdAllocWait;
+        cmd_finish  = save_refused;
+      end
       CmdAllocWait: begin
         if (alloc_cmd_done_i.valid) begin
           cmd_state_d = CmdIdle;
           cmd_finish  = 1'b1;
         end
       end
-      default:       cmd_state_d = CmdIdle;
+      default: cmd_state_d = CmdIdle;
     endcase
   end
 
@@ -472,7 +491,7 @@ module mtc_ctrl
   end
 
   assign alloc_cmd_o = '{
-          valid: cmd_state_q == CmdAllocIssue,
+          valid: cmd_state_q == CmdAllocIssue && !save_refused,
           op: (cmd_op_q == OpRestore) ? AllocCmdRestore : AllocCmdSave
       };
 
@@ -517,6 +536,12 @@ module mtc_ctrl
         end
       end
 
+      if (save_refused) begin
+        cmd_done_q        <= 1'b1;
+        cmd_error_q       <= 1'b1;
+        cmd_meta_status_q <= MetaStatRetry;
+      end
+
       if (cmd_state_q == CmdAllocWait && alloc_cmd_done_i.valid) begin
         cmd_done_q  <= 1'b1;
         cmd_error_q <= alloc_cmd_done_i.error;
@@ -556,6 +581,7 @@ module mtc_ctrl
 
   // Assertions
   `MTC_COVER(LogOverflow, log_overflow_event, clk_i, rst_ni)
+  `MTC_COVER(SaveRefused, save_refused, clk_i, rst_ni)
   `MTC_COVER(MetaRetried, meta_retry && cmd_state_q == CmdMetaWait, clk_i, rst_ni)
 
   `MTC_ASSERT(ApbReadyOneCycle, pready_q |=> !pready_q, clk_i, rst_ni)

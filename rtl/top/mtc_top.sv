@@ -194,6 +194,8 @@ module mtc_top
 
   err_report_t     [ ErrSources-1:0] err_reports;
   mig_events_t                       mig_events;
+  logic                              mig_idle;
+  logic                              meta_clean;
 
   // Reset
   mtc_rst_sync u_rst_sync (
@@ -292,7 +294,8 @@ module mtc_top
       .free_ready_i    (meta_free_ready),
       .near_req_o      (near_src_req[NearSrcMeta]),
       .near_rsp_i      (near_src_rsp[NearSrcMeta]),
-      .err_o           (err_reports[ErrSrcMeta])
+      .err_o           (err_reports[ErrSrcMeta]),
+      .clean_o         (meta_clean)
   );
 
   // Decompressor
@@ -390,7 +393,8 @@ module mtc_top
       .far_req_o           (far_req),
       .far_rsp_i           (far_rsp),
       .err_o               (err_reports[ErrSrcMig]),
-      .events_o            (mig_events)
+      .events_o            (mig_events),
+      .idle_o              (mig_idle)
   );
 
   // Control and error unit
@@ -413,6 +417,8 @@ module mtc_top
       .err_i           (err_reports),
       .events_i        (mig_events),
       .free_frames_i   (free_frames),
+      .jobs_idle_i     (mig_idle),
+      .meta_clean_i    (meta_clean),
       .alloc_cmd_o     (alloc_cmd),
       .alloc_cmd_done_i(alloc_cmd_done),
       .irq_o           (irq_o)

@@ -40,6 +40,8 @@ module tb_ctrl;
   err_report_t [ErrSources-1:0] err;
   mig_events_t                  events;
   logic [FrameCountW-1:0]       free_frames;
+  logic                         jobs_idle;
+  logic                         meta_clean;
   alloc_cmd_t                   alloc_cmd;
   alloc_cmd_done_t              alloc_cmd_done;
   logic                         irq;
@@ -63,6 +65,8 @@ module tb_ctrl;
     .err_i           (err),
     .events_i        (events),
     .free_frames_i   (free_frames),
+    .jobs_idle_i     (jobs_idle),
+    .meta_clean_i    (meta_clean),
     .alloc_cmd_o     (alloc_cmd),
     .alloc_cmd_done_i(alloc_cmd_done),
     .irq_o           (irq)
@@ -506,6 +510,66 @@ module tb_ctrl;
     expect_read(RegFrameCount, 5, "layout open after restore");
   endtask
 
+  // A save is refused while a job is in flight or the cache may hold an entry
+  // dirtied since the last flush started
+  task automatic test_save_guard();
+    logic [31:0] status;
+    logic [31:0] refused;
+
+    refused = {21'd0, 3'(MetaStatRetry), 1'b0, 3'd5, 1'b0, 1'b1, 1'b1, 1'b0};
+    apb_write(RegIrqEnable, 32'h800);
+    apb_write(RegCtrl, 0);
+
+    jobs_idle = 0;
+    expect_read(RegStatus, 32'h4, "STATUS shows jobs in flight");
+    alloc_commands = 0;
+    apb_write(RegCmd, 5);
+    wait_command(status);
+    check_equal(status, refused, "save refused with a job in flight");
+    check(alloc_commands == 0, "refused save reached the allocator");
+    check(irq, "CMD_DONE interrupt for a refused save");
+    apb_write(RegIrqStatus, 32'h800);
+
+    jobs_idle  = 1;
+    meta_clean = 0;
+    expect_read(RegStatus, 0, "STATUS with no job in flight");
+    apb_write(RegCmd, 5);
+    wait_command(status);
+    check_equal(status, refused, "save refused with an unflushed entry");
+    check(alloc_commands == 0, "refused save reached the allocator");
+
+    // The flags drop while the save is being written
+    meta_clean = 1;
+    @(negedge clk);
+    fork
+      apb_write(RegCmd, 5);
+      begin
+        repeat (2) @(negedge clk);
+        jobs_idle = 0;
+      end
+    join
+    wait_command(status);
+    check_equal(status, refused, "save refused when a job appears during the write");
+    jobs_idle = 1;
+
+    apb_write(RegCmd, 5);
+    wait_command(status);
+    check(alloc_commands == 1 && alloc_seen.op == AllocCmdSave, "save accepted once idle and clean");
+    check_equal(status, {21'd0, 3'd0, 1'b0, 3'd5, 1'b0, 1'b0, 1'b1, 1'b0}, "save done");
+
+    // Restore does not depend on the flags
+    meta_clean = 0;
+    jobs_idle  = 0;
+    apb_write(RegCmd, 6);
+    wait_command(status);
+    check(alloc_commands == 2 && alloc_seen.op == AllocCmdRestore, "restore runs regardless of the flags");
+    check_equal(status, {21'd0, 3'd0, 1'b0, 3'd6, 1'b0, 1'b0, 1'b1, 1'b0}, "restore done");
+    jobs_idle  = 1;
+    meta_clean = 1;
+    apb_write(RegIrqStatus, 32'h800);
+    apb_write(RegIrqEnable, 32'h0);
+  endtask
+
   initial begin
     psel = 0;
     penable = 0;
@@ -516,6 +580,8 @@ module tb_ctrl;
     err = '0;
     events = '0;
     free_frames = '0;
+    jobs_idle = 1;
+    meta_clean = 1;
     repeat (4) @(negedge clk);
     check(!pready && !meta_req.valid && !alloc_cmd.valid && !irq, "outputs low in reset");
     rst_n = 1'b1;
@@ -524,6 +590,7 @@ module tb_ctrl;
     test_layout();
     test_counters_and_log();
     test_commands();
+    test_save_guard();
 
     $display("tb_ctrl: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("PASS");
