@@ -226,7 +226,11 @@ Save and restore
 ----------------
 
 Save and restore are control-unit commands, accepted only while the block is
-disabled. They wait until the allocator is idle.
+disabled. They wait until the allocator is idle. The control unit refuses a
+save, before the allocator sees it, while a migration job or a delayed free
+is still pending or the metadata cache holds entries dirtied since the last
+flush started. The table and the rings would disagree after the reset
+otherwise.
 
 A save drains every prefetch into the ring tails, clearing the bitmap bit of
 each drained slot, waits for all ring writes to complete, and then writes the
@@ -248,5 +252,7 @@ below the bump pointer is in its ring once, and no slot at or above the bump
 pointer is in use. ``FREE_FRAMES`` then equals ``FRAME_COUNT`` less the frames
 held by pages. A testbench audits the bitmap this way. It flushes the metadata
 cache, clears ``ENABLE``, lets the jobs in flight finish, runs ``SAVE`` and
-compares. Frames and slots that were retired, and the locations of
-QUARANTINED pages, cannot be told apart from leaked ones this way.
+compares. That order only works when no job commits after the flush, and the
+``SAVE`` is refused otherwise. Frames and slots that were retired, and the
+locations of QUARANTINED pages, cannot be told apart from leaked ones this
+way.

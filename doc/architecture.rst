@@ -131,6 +131,18 @@ it pushes a write-back, so a scan word that is a few cycles old can at most
 cost a walk operation that does nothing. A flush with nothing dirty scans
 the 1,024 sets in 1,152 cycles, and every way it hands over adds four.
 
+A flush only covers the entries that were dirty when it started, so the
+walker also keeps one bit that says an entry may have been dirtied since. The
+store reports every stage 1 write that makes a clean way dirty or puts a new
+row into a dirty way (a fill that replaces a dirty victim), and the walker
+sets the bit on it. The store compares the flags a cycle after stage 1 to
+stay off the stage 1 path. A flush start or an init clears the bit. The unit reports itself clean to the
+control unit when the bit is clear and no fill, write-back or release free
+is pending. The control unit refuses ``SAVE`` unless the unit is clean and
+the migration engine reports no job slot held and an empty delayed free
+path. Otherwise a planned reset would drop a dirty entry or a frame or slot
+that is between owners.
+
 The lock table has one entry per job slot. The lookup that finds a page FAR
 (read or write) or ZERO (write) takes a free entry in the same pipeline
 operation and sends a ``job_start_t`` to the migration engine. On a miss the

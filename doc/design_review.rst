@@ -698,11 +698,18 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        fills take them, and a read of page 0 returns another page's data.
        The far slots of the two demotions are leaked as well.
      - serious
-     - Open. Either the register section gives the order that
-       ``top_save_restore_live`` uses (stop the sweep, let the jobs finish,
-       then ``FLUSH``, clear ``ENABLE`` and ``SAVE``), or ``SAVE`` must
-       refuse while a dirty entry is cached.
-     - ``top_review4_planned_reset_in_flight`` (fails, known)
+     - Fixed. ``SAVE`` is refused (``ERROR`` with status 1 in bits 10:8 of
+       ``CMD_STATUS``) while a job holds a slot, the delayed free path is
+       not empty, or the metadata unit may hold an entry dirtied since the
+       last ``FLUSH`` started. A new ``STATUS.JOBS_BUSY`` bit shows pending
+       jobs. The register section now gives the order ``ENABLE`` cleared,
+       ``JOBS_BUSY`` polled until 0, ``FLUSH``, ``SAVE``. A demotion that
+       gave up its far burst holds its slot until the burst ends, so a
+       ``SAVE`` in that window is refused as well.
+     - ``top_review4_planned_reset_in_flight`` (old order, the first
+       ``SAVE`` is refused and the retry after a second ``FLUSH`` restores
+       every page), ``top_review4_planned_reset_documented``,
+       ``top_review4_save_job_in_flight``, ``ctrl``, ``meta_init``
    * - R6-8
      - Reads of six FAR pages in different burst shapes (256 beats of 8
        bytes, a 16-line WRAP, a narrow FIXED burst, a single byte, a whole

@@ -31,9 +31,11 @@ memory ports are never completed by the block, and the testbench or system
 must reset the memory controllers together with the block. Registers return
 to their reset values, so the block comes out of reset disabled. The metadata
 cache comes out empty, and dirty entries that were not flushed are lost.
-Software therefore runs a table initialization after a cold reset, or a flush
-and an allocator save before a planned reset and an allocator restore after
-it.
+Software therefore runs a table initialization after a cold reset. Before a
+planned reset it disables the block, waits for the migration jobs to finish,
+flushes the cache and runs an allocator save, and after the reset it runs an
+allocator restore. The save is refused when a job or a dirty entry could still
+be lost (Registers, Commands).
 
 .. list-table:: Sizes
    :header-rows: 1

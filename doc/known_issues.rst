@@ -49,22 +49,9 @@ Missed targets
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+No test of ``dv/tests.list`` is marked known.
 
-   * - Test
-     - Reason
-   * - ``top_review4_planned_reset_in_flight``
-     - The test runs the planned reset of the register section while a
-       demotion holds the compressor. Demotions that commit after the
-       ``FLUSH`` has passed their sets leave dirty entries that the reset
-       drops, so the table keeps their old frames while the allocator hands
-       the same frames out again, and a read returns another page's data
-       (design review row R6-7). The order of the procedure, or a check in
-       ``SAVE``, has not been decided.
-
-One proof of ``dv/formal/proofs.list`` is marked known as well, the
+One proof of ``dv/formal/proofs.list`` is marked known, the
 allocator's slot rule (see the allocator slot proof under open weaknesses).
 
 Failing timing paths
@@ -319,7 +306,7 @@ Open weaknesses
        abort, the fixes of rows R4-1, R4-2, R4-9, R5-9, R5-10 and R5-12, the
        host port's registered configuration and late hazard release, and the
        settled prefetch level. They found one fault, in the planned reset order
-       (R6-7). The review did not test the cycle in which a ``CTRL`` write
+       (R6-7), which is fixed by the save guard. The review did not test the cycle in which a ``CTRL`` write
        reaches the host port, because the specification does not give it.
    * - Repeated tracker code
      - The read and write trackers share the burst decode and the staging

@@ -61,7 +61,8 @@ Register map
      - RO
      - 0
      - bit 0 ``BUSY`` (a command is running), bit 1 ``LOG_VALID`` (the error
-       log holds an entry)
+       log holds an entry), bit 2 ``JOBS_BUSY`` (a migration job holds a job
+       slot, or a frame or far slot waits in the delayed free path)
    * - 0x00C
      - ``FREE_FRAMES``
      - RO
@@ -278,7 +279,8 @@ point ``DONE`` is set and the ``CMD_DONE`` interrupt status bit is raised.
    * - 5
      - ``SAVE``
      - The allocator returns its prefetched slots to their rings and writes
-       its ring pointers to the save area. Disabled block only.
+       its ring pointers to the save area. Disabled block only, and refused
+       while work could still be lost at a reset (see below).
    * - 6
      - ``RESTORE``
      - The allocator reads its ring pointers back from the save area and
@@ -293,10 +295,34 @@ met a near-tier error response. Note that ``RELEASE`` returns before its frame
 and slot are back in their rings, because the delayed free path waits for
 outstanding traffic to them.
 
-A planned reset runs ``FLUSH`` with the block enabled, clears ``CTRL.ENABLE``,
-waits for the migration jobs in flight to finish, and runs ``SAVE``. After the
-reset, software programs the same layout and runs ``RESTORE`` before it sets
-``ENABLE``.
+Planned reset
+~~~~~~~~~~~~~
+
+A planned reset takes these steps:
+
+1. Clear ``CTRL.ENABLE``. Background jobs that have not yet been given the
+   compressor or a stream buffer end without a commit.
+2. Poll ``STATUS`` until ``JOBS_BUSY`` reads 0. The jobs that were already
+   running commit their pages first.
+3. Run ``FLUSH``.
+4. Run ``SAVE``.
+5. After the reset, program the same layout, run ``RESTORE`` and then set
+   ``ENABLE``.
+
+``SAVE`` is refused while ``JOBS_BUSY`` is 1, or while the metadata cache may
+hold an entry that was made dirty after the start of the last ``FLUSH``. A
+table read, a write-back or a ``RELEASE`` free still pending in the metadata
+unit refuses it too. A refused ``SAVE`` does not reach the allocator. It ends
+in the cycle after it starts, with ``ERROR`` set and 1 (Retry) in bits 10:8 of
+``CMD_STATUS``. Software then waits for ``JOBS_BUSY`` to clear, runs ``FLUSH``
+again and retries the ``SAVE``.
+
+For example, take software that runs ``FLUSH`` while a demotion still holds
+the compressor and only then clears ``ENABLE``. The demotion commits its
+entry after the flush has scanned that set, so the following ``SAVE`` is
+refused. A second ``FLUSH`` writes the entry back and the retried ``SAVE``
+is accepted. An ``INIT`` leaves the cache empty, so a ``SAVE`` can follow it
+directly.
 
 Error log
 ---------

@@ -191,6 +191,8 @@ models.
      - the table ends with the newer copy
    * - flush, allocator save, reset, allocator restore, with live NEAR and FAR pages
      - every page reads back, no frame or slot is handed out twice
+   * - ``SAVE`` with a demotion in flight, and ``SAVE`` after a ``FLUSH`` that a demotion commit has overtaken
+     - the ``SAVE`` is refused with status 1, and after the jobs end, a ``FLUSH`` and a retried ``SAVE`` every page reads back with ``FREE_FRAMES`` and the rings matching the table
    * - a full near tier, host reads of many FAR pages and a write to a FAR page
      - reads are served, the write completes once demotion frees a frame
    * - eight reads of one NEAR, FAR or ZERO page waiting on a fill that brings a double-bit entry error
