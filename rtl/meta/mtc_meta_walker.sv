@@ -78,14 +78,18 @@ module mtc_meta_walker
 
   // Dirtied since the last flush started. A flush always runs to its end, so
   // the bit clear after one means every dirty entry has reached the table.
+  // The dirtied report lags stage 1 by a cycle. It wins over a flush start,
+  // but the init clear wins over it because the clear drops that entry too.
   logic dirtied_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dirtied_q <= 1'b0;
+    end else if (clear_o) begin
+      dirtied_q <= 1'b0;
     end else if (entry_dirtied_i) begin
       dirtied_q <= 1'b1;
-    end else if ((state_q == WalkIdle && start_flush_i) || clear_o) begin
+    end else if (state_q == WalkIdle && start_flush_i) begin
       dirtied_q <= 1'b0;
     end
   end
@@ -168,6 +172,6 @@ module mtc_meta_walker
     end
   end
 
-  `MTC_ASSERT(NoDirtyDuringInit, block_all_o |-> !entry_dirtied_i, clk_i, rst_ni)
+  `MTC_ASSERT(NoDirtyDuringInitWrite, state_q == WalkInitWrite |-> !entry_dirtied_i, clk_i, rst_ni)
   `MTC_ASSERT(StartWhenIdle, !((start_flush_i || start_init_i) && busy_o), clk_i, rst_ni)
 endmodule
