@@ -86,10 +86,38 @@ module fv_near_arb
     end
   end
 
-  // Metadata requests are never passed over by a fresh grant
+  // A metadata request that waited a cycle is granted next, unless the
+  // channel was stalled
+  always_ff @(posedge clk_i) begin
+    if (past_valid_q && rst_ni && $past(rst_ni)) begin
+      if ($past(src_req_i[0].ar_valid && !src_rsp[0].ar_ready &&
+                !(near_req.ar_valid && !near_rsp_i.ar_ready))) begin
+        assert (near_req.ar_valid && near_req.ar.id[7:6] == 2'd0);
+      end
+    end
+  end
+
+  // After an idle cycle a host read goes out at once, and a source that was
+  // alone may issue back to back
+  logic [3:0] ar_valids;
+  logic [3:0] ar_fires;
   always_comb begin
-    if (rst_ni && src_req_i[0].ar_valid && near_req.ar_valid && near_rsp_i.ar_ready)
-      assert (near_req.ar.id[7:6] == 2'd0 || u_arb.u_ar_pick.held_q);
+    for (int source = 0; source < 4; source++) begin
+      ar_valids[source] = src_req_i[source].ar_valid;
+      ar_fires[source]  = src_req_i[source].ar_valid && src_rsp[source].ar_ready;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (past_valid_q && rst_ni && $past(rst_ni)) begin
+      if ($past(ar_valids == 4'd0) && src_req_i[1].ar_valid) begin
+        assert (near_req.ar_valid && near_req.ar.id[7:6] == 2'd1);
+      end
+      for (int source = 0; source < 4; source++) begin
+        if ($past(ar_fires[source] && ar_valids == (4'b1 << source)) && src_req_i[source].ar_valid)
+          assert (near_req.ar_valid && near_req.ar.id[7:6] == 2'(source));
+      end
+    end
   end
 
   // A W beat is only ever taken from the source whose AW is oldest

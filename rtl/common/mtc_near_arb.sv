@@ -1,10 +1,9 @@
-// Near-port arbiter. Metadata traffic wins every channel outright. Host,
-// allocator and demand-job traffic share each address channel round robin,
-// and background traffic (migration jobs, allocator prefetch refills) goes
-// last but is promoted once it has waited BackgroundAge cycles, so a steady
-// host stream cannot stop demotion. W beats follow the order in which AWs
-// were granted, and R and B return by the source field of the ID. RREADY and
-// BREADY stay low until the cycle after reset, whatever the sources drive.
+// Near-port arbiter. Each address channel has a grant register chosen a
+// cycle ahead, so a source's request reaches the near port through a 4:1 mux
+// with a registered select. Metadata goes first, host, allocator and demand
+// jobs share a round robin, and background traffic goes last until it has
+// waited BackgroundAge cycles. W beats follow the AW order, and R and B
+// return by the source field of the ID.
 module mtc_near_arb
   import mtc_pkg::*;
 #(
@@ -38,6 +37,8 @@ module mtc_near_arb
     assign aw_background[source] = src_req_i[source].aw_background && (source != NearSrcMeta);
   end
 
+  // RREADY and BREADY stay low until the cycle after reset, whatever the
+  // sources drive
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) running_q <= 1'b0;
     else running_q <= 1'b1;
@@ -170,6 +171,12 @@ module mtc_near_arb
               clk_i, rst_ni)
   `MTC_ASSERT(WFromOldestAw, near_req_o.w_valid |-> !write_order_empty || aw_fire, clk_i, rst_ni)
   `MTC_ASSERT(WOrderNotOverflowed, aw_fire |-> !write_order_full, clk_i, rst_ni)
+  for (genvar source = 0; source < Sources; source++) begin : g_ready_checks
+    `MTC_ASSERT(ArReadyOnlyToRequester, src_rsp_o[source].ar_ready |-> src_req_i[source].ar_valid,
+                clk_i, rst_ni)
+    `MTC_ASSERT(AwReadyOnlyToRequester, src_rsp_o[source].aw_ready |-> src_req_i[source].aw_valid,
+                clk_i, rst_ni)
+  end
   `MTC_ASSERT(ROnlyOneSource, $onehot0({src_rsp_o[3].r_valid, src_rsp_o[2].r_valid,
                                         src_rsp_o[1].r_valid, src_rsp_o[0].r_valid}), clk_i, rst_ni)
 endmodule

@@ -1,8 +1,9 @@
-// Grant selection of one near address channel. Metadata requests win
-// outright, foreground requests share a round robin, and background requests
-// go last until one of them has waited BackgroundAge cycles, when they join
-// the round robin for a grant. The grant is held while the channel is
-// stalled, so the payload seen by the memory never changes under a valid.
+// Grant of one near address channel, chosen a cycle ahead and held in a flop.
+// Each cycle we pick the next grant from the requests that are certain to
+// still wait next cycle: metadata first, then a round robin of foreground
+// requests, then background ones, which join the round robin once one has
+// waited BackgroundAge cycles. A stalled grant is held, and with nothing
+// waiting the grant parks on the source that just fired or else on the host.
 module mtc_near_arb_pick
   import mtc_pkg::*;
 #(
@@ -20,19 +21,23 @@ module mtc_near_arb_pick
 
   localparam int unsigned AgeW = $clog2(BackgroundAge + 1);
 
+  logic [NearSrcW-1:0] grant_q;
+  logic [NearSrcW-1:0] grant_d;
   logic                held_q;
-  logic [NearSrcW-1:0] held_grant_q;
   logic [NearSrcW-1:0] last_shared_q;
   logic [    AgeW-1:0] age_q;
+  logic                fire;
+  logic                stall;
   logic                aged;
+  logic [         3:0] waiting;
   logic [         3:0] waiting_background;
+  logic [         3:0] pending_background;
   logic [         3:0] shared;
   logic [NearSrcW-1:0] shared_grant;
   logic                shared_valid;
   logic [NearSrcW-1:0] late_grant;
   logic                late_valid;
-  logic [NearSrcW-1:0] fresh_grant;
-  logic                fresh_valid;
+  logic                parked;
 
   function automatic logic [NearSrcW-1:0] next_shared(input logic [NearSrcW-1:0] source);
     return (source == NearSrcMig) ? NearSrcHost : source + 1'b1;
@@ -52,60 +57,78 @@ module mtc_near_arb_pick
     return pick;
   endfunction
 
+  // Current grant
+  assign grant_o = grant_q;
+  assign valid_o = request_i[grant_q];
+  assign fire    = valid_o && ready_i;
+  assign stall   = valid_o && !ready_i;
+
+  // Requests that still wait next cycle
+  // A source whose request is taken now may drop its valid, so we leave it
+  // out. If nothing else waits, the grant parks on it for a back-to-back
+  // request.
+  always_comb begin
+    waiting = request_i;
+    if (fire) waiting[grant_q] = 1'b0;
+  end
+
   assign aged               = (age_q == AgeW'(BackgroundAge));
-  assign waiting_background = request_i & background_i & ~(4'b1 << NearSrcMeta);
+  assign pending_background = request_i & background_i & ~(4'b1 << NearSrcMeta);
+  assign waiting_background = waiting & pending_background;
 
   always_comb begin
-    shared                       = request_i & (~background_i | {4{aged}});
+    shared                       = waiting & (~background_i | {4{aged}});
     shared[NearSrcMeta]          = 1'b0;
     {shared_valid, shared_grant} = round_robin(shared, last_shared_q);
     {late_valid, late_grant}     = round_robin(waiting_background, last_shared_q);
   end
 
-  // Priority order
+  // Next grant
   always_comb begin
-    if (request_i[NearSrcMeta]) begin
-      fresh_grant = NearSrcMeta;
-      fresh_valid = 1'b1;
+    parked = 1'b0;
+    if (stall) begin
+      grant_d = grant_q;
+    end else if (waiting[NearSrcMeta]) begin
+      grant_d = NearSrcMeta;
     end else if (shared_valid) begin
-      fresh_grant = shared_grant;
-      fresh_valid = 1'b1;
+      grant_d = shared_grant;
+    end else if (late_valid) begin
+      grant_d = late_grant;
     end else begin
-      fresh_grant = late_grant;
-      fresh_valid = late_valid;
+      parked  = 1'b1;
+      grant_d = fire ? grant_q : NearSrcHost;
     end
   end
 
-  assign grant_o = held_q ? held_grant_q : fresh_grant;
-  assign valid_o = held_q ? 1'b1 : fresh_valid;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      grant_q       <= NearSrcHost;
       held_q        <= 1'b0;
-      held_grant_q  <= '0;
       last_shared_q <= NearSrcMig;
       age_q         <= '0;
     end else begin
-      held_q <= valid_o && !ready_i;
-      if (valid_o && !ready_i) held_grant_q <= grant_o;
+      grant_q <= grant_d;
+      held_q  <= stall;
 
-      if (valid_o && ready_i && grant_o != NearSrcMeta) last_shared_q <= grant_o;
+      if (fire && grant_q != NearSrcMeta) last_shared_q <= grant_q;
 
       // The age restarts whenever a background request is served
-      if (valid_o && ready_i && background_i[grant_o]) begin
+      if (fire && background_i[grant_q]) begin
         age_q <= '0;
-      end else if ((waiting_background != '0) && !aged) begin
+      end else if ((pending_background != '0) && !aged) begin
         age_q <= age_q + 1'b1;
       end
     end
   end
 
-  `MTC_ASSERT(MetaWinsFreshGrant, !held_q && request_i[NearSrcMeta] |-> grant_o == NearSrcMeta,
+  `MTC_ASSERT(HeldRequestStays, held_q |-> valid_o, clk_i, rst_ni)
+  `MTC_ASSERT(StalledGrantHeld, stall |=> grant_o == $past(grant_o), clk_i, rst_ni)
+  `MTC_ASSERT(MetaGrantedNextCycle, waiting[NearSrcMeta] && !stall |=> grant_o == NearSrcMeta,
               clk_i, rst_ni)
-  `MTC_ASSERT(HeldRequestStays, held_q |-> request_i[held_grant_q], clk_i, rst_ni)
-  `MTC_ASSERT(GrantIsRequested, valid_o |-> request_i[grant_o], clk_i, rst_ni)
+  `MTC_ASSERT(NextGrantWaits, !stall && !parked |-> waiting[grant_d], clk_i, rst_ni)
+  `MTC_ASSERT(ParkOnlyWhenIdle, parked |-> waiting == '0, clk_i, rst_ni)
   `MTC_ASSERT(
       ForegroundBeforeBackground,
-      !held_q && valid_o && background_i[grant_o] && !aged |-> (request_i & ~background_i) == '0,
+      !stall && !parked && background_i[grant_d] && !aged |-> (waiting & ~background_i) == '0,
       clk_i, rst_ni)
 endmodule
