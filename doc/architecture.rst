@@ -56,8 +56,38 @@ Near port sharing
 
 Each source drives a ``near_req_t`` bundle into the arbiter and sees only its
 own 6-bit tags. The arbiter puts the source number into ID bits 7:6 and routes
-R and B back by them. Metadata traffic wins every address channel outright.
-Host, allocator and demand-job traffic share each channel round robin.
+R and B back by them.
+
+The grant of each address channel is a register. In every cycle the arbiter
+picks the grant for the next cycle from the requests that will still be
+waiting then, which are those valid now and not taken now. AXI valids are
+sticky, so such a request is certain to be there. A source's request then
+reaches the near port through a 4:1 payload mux with a registered select,
+and its valid and ready pass through a gate or two. We moved the pick a
+cycle ahead because the round robin used to sit between a source's valid and
+``near_req_o``, a path from input to output that cannot fit in the 450 ps the
+unit port budgets leave.
+
+The next grant is chosen in this order:
+
+1. the current grant, while its request is valid and the memory does not
+   take it, so the address payload never changes under a valid
+2. metadata, when it waits
+3. the round robin of host, allocator and demand-job requests and of
+   background requests that have aged
+4. the round robin of background requests
+5. with nothing waiting, the source whose request is taken now, or else the
+   host
+
+The last rule parks the grant. A source that issues alone keeps the channel
+and sends back to back without a bubble, and a host read after an idle cycle
+goes out in the cycle it is made, so a metadata hit adds no arbiter cycle.
+Every other new request is seen by the pick first and leaves one cycle later.
+For example, a metadata fill raised while the channel is parked on the host
+is granted in the next cycle, whatever the host does then. When several
+sources compete, the one taken now is left out of the pick, and the channel
+moves to the next waiting source without a bubble.
+
 Background migration goes last, and a background request that has waited 32
 cycles joins the round robin for one grant, so a saturating host stream can
 slow demotion down but never stop it. Frame writes are the exception. The
@@ -66,9 +96,9 @@ write of a background promotion that waited 32 cycles per line would hold
 the decoder for about 2,000 cycles. Every frame write therefore joins the
 round robin at once, as demand traffic does, and its bytes still count
 against the bandwidth cap by ID bit 2. W beats follow the order in which AWs
-were granted. A stalled grant is held until the memory takes it, so the
-address payload never changes under a valid. Every source keeps RREADY and
-BREADY high, because one stalled source would stall every other.
+were granted, and the first beat of an AW may go out with it when no earlier
+write is open. Every source keeps RREADY and BREADY high, because one stalled
+source would stall every other.
 
 Metadata requests
 -----------------

@@ -275,7 +275,9 @@ A failed, undecided or timed-out proof fails the target, except one marked
      - Depth
    * - ``near_arb``
      - the near-port arbiter holds every granted address, routes every R and
-       B beat to its own source and orders W beats by AW grant
+       B beat to its own source, orders W beats by AW grant, grants metadata
+       in the cycle after it waits, issues a host read after an idle cycle at
+       once and lets a lone source issue back to back
      - full size
      - abc pdr
      - unbounded
@@ -339,7 +341,7 @@ The last ``make formal`` run, on a machine shared with other builds:
      - Wall time (s)
    * - ``near_arb``
      - pass
-     - 33
+     - 237
    * - ``fifo``
      - pass
      - 2
@@ -376,6 +378,9 @@ The last ``make formal`` run, on a machine shared with other builds:
    * - ``alloc``
      - fails the induction step (``known``)
      - 51
+
+The ``near_arb`` row is from a later run of that proof alone, after the
+arbiter's grants became registers.
 
 The concurrent assertions that carry the same properties in simulation:
 
