@@ -98,7 +98,7 @@ module fv_near_arb
   end
 
   // After an idle cycle a host read goes out at once, and a source that was
-  // alone may issue back to back
+  // alone may issue back to back unless a fresh host read cuts in
   logic [3:0] ar_valids;
   logic [3:0] ar_fires;
   always_comb begin
@@ -113,8 +113,13 @@ module fv_near_arb
       if ($past(ar_valids == 4'd0) && src_req_i[1].ar_valid) begin
         assert (near_req.ar_valid && near_req.ar.id[7:6] == 2'd1);
       end
+      if ($past(!src_req_i[1].ar_valid && !src_req_i[0].ar_valid &&
+                !(near_req.ar_valid && !near_rsp_i.ar_ready)) && src_req_i[1].ar_valid) begin
+        assert (near_req.ar_valid && near_req.ar.id[7:6] == 2'd1);
+      end
       for (int source = 0; source < 4; source++) begin
-        if ($past(ar_fires[source] && ar_valids == (4'b1 << source)) && src_req_i[source].ar_valid)
+        if ($past(ar_fires[source] && ar_valids == (4'b1 << source)) && src_req_i[source].ar_valid &&
+            (source == 1 || !src_req_i[1].ar_valid))
           assert (near_req.ar_valid && near_req.ar.id[7:6] == 2'(source));
       end
     end

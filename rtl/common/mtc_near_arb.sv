@@ -1,9 +1,10 @@
 // Near-port arbiter. Each address channel has a grant register chosen a
 // cycle ahead, so a source's request reaches the near port through a 4:1 mux
-// with a registered select. Metadata goes first, host, allocator and demand
-// jobs share a round robin, and background traffic goes last until it has
-// waited BackgroundAge cycles. W beats follow the AW order, and R and B
-// return by the source field of the ID.
+// with a registered select, and only a fresh host read may cut in on the AR
+// grant. Metadata goes first, host, allocator and demand jobs share a round
+// robin, and background traffic goes last until it has waited BackgroundAge
+// cycles. W beats follow the AW order, and R and B return by the source field
+// of the ID.
 module mtc_near_arb
   import mtc_pkg::*;
 #(
@@ -59,7 +60,8 @@ module mtc_near_arb
   logic                aw_grant_valid;
 
   mtc_near_arb_pick #(
-      .BackgroundAge(BackgroundAge)
+      .BackgroundAge(BackgroundAge),
+      .HostFirst    (1'b1)
   ) u_ar_pick (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -71,7 +73,8 @@ module mtc_near_arb
   );
 
   mtc_near_arb_pick #(
-      .BackgroundAge(BackgroundAge)
+      .BackgroundAge(BackgroundAge),
+      .HostFirst    (1'b0)
   ) u_aw_pick (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

@@ -4,10 +4,13 @@
 // requests, then background ones, which join the round robin once one has
 // waited BackgroundAge cycles. A stalled grant is held, and with nothing
 // waiting the grant parks on the source that just fired or else on the host.
+// With HostFirst, a host request after an idle host cycle takes the channel
+// from whatever was picked, unless that is metadata or a held grant.
 module mtc_near_arb_pick
   import mtc_pkg::*;
 #(
-    parameter int unsigned BackgroundAge = 32
+    parameter int unsigned BackgroundAge = 32,
+    parameter bit          HostFirst     = 1'b0
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -24,6 +27,9 @@ module mtc_near_arb_pick
   logic [NearSrcW-1:0] grant_q;
   logic [NearSrcW-1:0] grant_d;
   logic                held_q;
+  logic                host_first_q;
+  logic                host_first_d;
+  logic                host_now;
   logic [NearSrcW-1:0] last_shared_q;
   logic [    AgeW-1:0] age_q;
   logic                fire;
@@ -58,10 +64,14 @@ module mtc_near_arb_pick
   endfunction
 
   // Current grant
-  assign grant_o = grant_q;
-  assign valid_o = request_i[grant_q];
-  assign fire    = valid_o && ready_i;
-  assign stall   = valid_o && !ready_i;
+  // The host override is the one input that reaches the payload select. We
+  // keep it to a single gate because a host read after a metadata hit must
+  // not wait for a grant picked a cycle earlier for background traffic.
+  assign host_now = host_first_q && request_i[NearSrcHost];
+  assign grant_o  = host_now ? NearSrcHost : grant_q;
+  assign valid_o  = host_now || request_i[grant_q];
+  assign fire     = valid_o && ready_i;
+  assign stall    = valid_o && !ready_i;
 
   // Requests that still wait next cycle
   // A source whose request is taken now may drop its valid, so we leave it
@@ -69,7 +79,7 @@ module mtc_near_arb_pick
   // request.
   always_comb begin
     waiting = request_i;
-    if (fire) waiting[grant_q] = 1'b0;
+    if (fire) waiting[grant_o] = 1'b0;
   end
 
   assign aged               = (age_q == AgeW'(BackgroundAge));
@@ -87,7 +97,7 @@ module mtc_near_arb_pick
   always_comb begin
     parked = 1'b0;
     if (stall) begin
-      grant_d = grant_q;
+      grant_d = grant_o;
     end else if (waiting[NearSrcMeta]) begin
       grant_d = NearSrcMeta;
     end else if (shared_valid) begin
@@ -96,24 +106,28 @@ module mtc_near_arb_pick
       grant_d = late_grant;
     end else begin
       parked  = 1'b1;
-      grant_d = fire ? grant_q : NearSrcHost;
+      grant_d = fire ? grant_o : NearSrcHost;
     end
   end
+
+  assign host_first_d = HostFirst && !request_i[NearSrcHost] && !stall && !waiting[NearSrcMeta];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_q       <= NearSrcHost;
       held_q        <= 1'b0;
+      host_first_q  <= HostFirst;
       last_shared_q <= NearSrcMig;
       age_q         <= '0;
     end else begin
-      grant_q <= grant_d;
-      held_q  <= stall;
+      grant_q      <= grant_d;
+      held_q       <= stall;
+      host_first_q <= host_first_d;
 
-      if (fire && grant_q != NearSrcMeta) last_shared_q <= grant_q;
+      if (fire && grant_o != NearSrcMeta) last_shared_q <= grant_o;
 
       // The age restarts whenever a background request is served
-      if (fire && background_i[grant_q]) begin
+      if (fire && background_i[grant_o]) begin
         age_q <= '0;
       end else if ((pending_background != '0) && !aged) begin
         age_q <= age_q + 1'b1;
@@ -127,6 +141,13 @@ module mtc_near_arb_pick
               clk_i, rst_ni)
   `MTC_ASSERT(NextGrantWaits, !stall && !parked |-> waiting[grant_d], clk_i, rst_ni)
   `MTC_ASSERT(ParkOnlyWhenIdle, parked |-> waiting == '0, clk_i, rst_ni)
+  if (HostFirst) begin : g_host_first_checks
+    `MTC_ASSERT(FreshHostServed,
+                request_i[NearSrcHost] && $past(
+                    !request_i[NearSrcHost] && !stall && !waiting[NearSrcMeta]
+                ) |-> grant_o == NearSrcHost,
+                clk_i, rst_ni)
+  end
   `MTC_ASSERT(
       ForegroundBeforeBackground,
       !stall && !parked && background_i[grant_d] && !aged |-> (waiting & ~background_i) == '0,
