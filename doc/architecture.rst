@@ -84,9 +84,19 @@ and sends back to back without a bubble, and a host read after an idle cycle
 goes out in the cycle it is made, so a metadata hit adds no arbiter cycle.
 Every other new request is seen by the pick first and leaves one cycle later.
 For example, a metadata fill raised while the channel is parked on the host
-is granted in the next cycle, whatever the host does then. When several
-sources compete, the one taken now is left out of the pick, and the channel
-moves to the next waiting source without a bubble.
+is granted in the next cycle. When several sources compete, the one taken now
+is left out of the pick, and the channel moves to the next waiting source
+without a bubble.
+
+Parking alone does not keep a host read from waiting. If an allocator refill
+appears one cycle before a host read, the refill already holds the next grant
+when the read arrives, and the read leaves a cycle late. On the AR channel we
+therefore let a fresh host read cut in. When the host had no read waiting in
+the previous cycle, its read takes the channel from the registered grant,
+unless that grant is metadata or a held stalled grant. The source that was
+passed over keeps waiting and is picked for the next cycle. The host's ARVALID
+is then the one input that reaches the payload select, through a single gate.
+AW has no cut-in, because its grant also selects the W data.
 
 Background migration goes last, and a background request that has waited 32
 cycles joins the round robin for one grant, so a saturating host stream can

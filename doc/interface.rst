@@ -419,10 +419,8 @@ return in any order across IDs and must be in order per ID. W beats follow the
 order of their AWs. The block never issues a W beat before its AW has been
 accepted or is being accepted in the same cycle.
 The near-port arbiter drives every AR and AW from a grant register, so an
-address never changes under its valid and the AR and AW outputs depend on the
-unit requests only through a multiplexer. After a cycle with no read waiting,
-a host read is issued in the cycle it is made and a read of any other unit
-one cycle later. The same holds for writes.
+address never changes under its valid. Its order and latency are given in the
+Architecture document, section Near port sharing.
 
 .. list-table:: Near-tier layout (all bases are registers)
    :header-rows: 1

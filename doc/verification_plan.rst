@@ -341,7 +341,7 @@ The last ``make formal`` run, on a machine shared with other builds:
      - Wall time (s)
    * - ``near_arb``
      - pass
-     - 237
+     - 230
    * - ``fifo``
      - pass
      - 2
