@@ -167,7 +167,7 @@ failing port paths below do not fail in the block.
 
 | Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints | Yosys CPU time |
 |---|---|---|---|---|---|---|
-| `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 | 23 s |
+| `mtc_near_arb` | 6,609 | 611 | none | +158.6 | 0 | 21 s |
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
 | `mtc_migrate` | 67,750 | 9,723 | none | +281 | 0 | 228 s |
 | `mtc_comp` | 124,701 | 32,117 | 64 `fakeregfile_128x64` | -67.7 | 45 | 745 s |
@@ -176,9 +176,11 @@ failing port paths below do not fail in the block.
 | `mtc_host` | 225,570 | 35,234 | 25 `fakeregfile_64x64` | -239 | 829 | 1,046 s |
 | `mtc_meta` | 65,980 | 63,549 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -43.6 | 3 | 598 s |
 
-The unit rows are from `make synth MTC_UNIT=...`. Those of `mtc_alloc` and
-`mtc_host` were run hierarchically, the others flat, before the hierarchical
-setting became the default. A unit's ports carry the same 40% budget as the
+The unit rows are from `make synth MTC_UNIT=...`. Those of `mtc_alloc`,
+`mtc_host` and `mtc_near_arb` were run hierarchically. The others were run
+flat, before the hierarchical setting became the default. The `mtc_near_arb` row is from
+the arbiter with registered grants, whose worst path is the host's ARVALID to
+the AR payload select. A unit's ports carry the same 40% budget as the
 block's, so a combinational path from an input to an output of a unit has
 only 450 ps, and most of the failing unit paths start at a port. Each is
 listed in the known issues.
