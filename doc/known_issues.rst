@@ -212,14 +212,15 @@ Open weaknesses
        per read to one per failed line.
    * - Far-page latency margin
      - The last line of an ``LZ4_compress_default`` page returns its first
-       beat at most 408 cycles after AR with a metadata miss (median 406)
+       beat at most 409 cycles after AR with a metadata miss (median 407)
        and 341 with a hit, against 420 (``make test``,
        ``top_perf_far_latency``). On the 16 densest ELF pages (520 to 725
-       sequences) the miss takes at most 409 cycles and the hit 342
-       (``top_perf_far_latency_dense``). The slowest miss spends 66 cycles to
-       the fill, 8 to the far AR, 61 to the first far beat, 272 from there to
-       the frame write of line 63 and 2 to R, so the margin is 11 cycles. The
-       decoder needs 256 cycles at 16 bytes a cycle and took at most 270
+       sequences) the miss takes at most 410 cycles and the hit 342
+       (``top_perf_far_latency_dense``). The slowest miss spends 67 cycles to
+       the fill, 8 to the far AR, 61 to the first far beat, 273 from there to
+       the frame write of line 63 and 1 to R, so the margin is 10 cycles. The
+       fill read waits one cycle for the near-port arbiter's registered grant.
+       The decoder needs 256 cycles at 16 bytes a cycle and took at most 270
        from the first beat to the last line, over 509 corpus pages
        (``decomp_latency``) and over the 16 densest pages
        (``decomp_latency_dense``). The corpus is read from the files of the
@@ -232,7 +233,7 @@ Open weaknesses
        three sequences a cycle set that pace, and the executor's fourth
        sequence does not help it. Read at the top level with a metadata miss
        at 60 cycles of near and far latency, the last line of either stream
-       returns 491 cycles after AR (``top_worst_streams``).
+       returns 492 cycles after AR (``top_worst_streams``).
    * - Decoder timing
      - The decoder with four sequences a beat meets 2,500 ps at the ASAP7
        RVT slow corner before placement, with 390 ps to spare and no failing
