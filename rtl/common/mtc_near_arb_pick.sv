@@ -1,11 +1,9 @@
-// Grant of one near address channel, chosen a cycle ahead and held in a flop.
-// Each cycle we pick the next grant from the requests that are certain to
-// still wait next cycle: metadata first, then a round robin of foreground
-// requests, then background ones, which join the round robin once one has
-// waited BackgroundAge cycles. A stalled grant is held, and with nothing
-// waiting the grant parks on the source that just fired or else on the host.
-// With HostFirst, a host request after an idle host cycle takes the channel
-// from whatever was picked, unless that is metadata or a held grant.
+// Grant of one near address channel, picked a cycle ahead into a flop from
+// the requests that will still wait: metadata, then a round robin of
+// foreground and aged background requests, then the other background ones.
+// A stalled grant is held, and an idle channel parks on the source that just
+// fired or else on the host. With HostFirst, a fresh host request takes the
+// channel unless metadata or a held grant has it.
 module mtc_near_arb_pick
   import mtc_pkg::*;
 #(
