@@ -49,9 +49,27 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is marked known. One proof of
-``dv/formal/proofs.list`` is, the allocator's slot rule (see the allocator
-slot proof under open weaknesses).
+One test of ``dv/tests.list`` is marked known, and one proof of
+``dv/formal/proofs.list``, the allocator's slot rule (see the allocator slot
+proof under open weaknesses).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_review3_dry_free_race``
+     - In round 7 of seed 1 the class-1 slot freed by a promotion stays
+       unused for 40,000 cycles, so the dry page of that class is never
+       compressed again. The test moves the promotion towards the point
+       where the free just misses the dry page's empty answer, and with the
+       near-port arbiter's registered grants the metadata and allocator near
+       reads leave a cycle later, which puts that point on a round of seed 1.
+       The RTL before that change fails the same way in round 13 of
+       ``+seed=2``, so the lost update is in the dry-page bookkeeping of the
+       migration sweep and the allocator, not in the arbiter. It has not been
+       fixed.
 
 Failing timing paths
 --------------------
