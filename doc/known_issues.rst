@@ -126,16 +126,6 @@ metadata unit meets timing.
        which the ready outputs are taken. Selecting the payload in stage 1
        from registered port requests would take the load off the grant. It
        has not been built.
-   * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
-       ``src_rsp_o``, -20 ps. After CTS in ``make pnr
-       MTC_UNIT=mtc_near_arb``, -345 ps from a source's request valid
-       (``src_req_i[2680]``) to ``near_req_o[308]``, 706 failing endpoints
-     - The arbiter selects the request combinationally from its inputs to
-       the near-tier port, so the path is input to output. In the layout it
-       takes 795 ps against the 450 ps the port budgets leave, part of it in
-       wires to pins spread over a 186 um die. The timing repair cannot fix
-       it. A register stage on the request side, or a grant registered one
-       cycle ahead, is needed in the RTL.
    * - ``mtc_host``, ``fwd_i`` to the read tracker state, -239 ps, to
        ``u_read.done_o``, -135 ps, and to the slot flags of ``u_read.u_data``
        (``poisoned_q``, ``filled_o``, ``forwarded_q``), -97 to -92 ps
@@ -395,14 +385,18 @@ Not run
      - Reason
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit.
-       ``mtc_near_arb`` (on a 186 um die sized for its 6,192 port bits) and
-       ``mtc_ctrl`` were placed and clock-tree synthesized and both stopped in
-       global routing, ``mtc_near_arb`` in a timing repair that made no
-       progress (see the failing timing paths) and ``mtc_ctrl`` because its
-       routing could not finish in the time left on a shared machine. After
-       CTS ``mtc_ctrl`` met setup by 134 ps at WC and hold at BC. No unit has
-       been routed to the end, so there is no router DRC figure and no slack
-       after routing. ``mtc_migrate``, ``mtc_alloc``, ``mtc_comp``,
+       ``mtc_near_arb`` (on a 186 um die sized for its 6,192 port bits) was
+       placed, clock-tree synthesized and globally routed, and its detailed
+       routing had not finished when these figures were taken. It met setup
+       at WC and hold at BC after CTS (+4.6 and +0.2 ps) and after global
+       routing (+0.5 and +2.7 ps, from the flow's own stage reports, because
+       ``syn/report.py --layout`` needs the routed database). Its worst path
+       after global routing is the host's ARVALID to the AR payload, so
+       detailed routing may still push it below zero. ``mtc_ctrl`` was placed
+       and clock-tree synthesized and stopped in global routing, which could
+       not finish in the time left on a shared machine. After CTS it met
+       setup by 134 ps at WC and hold at BC. No unit has been routed to the
+       end, so there is no router DRC figure and no slack after routing. ``mtc_migrate``, ``mtc_alloc``, ``mtc_comp``,
        ``mtc_decomp``, ``mtc_host`` and ``mtc_meta`` have not been laid out,
        because each needs more than an hour to route on the build machine,
        and no reduced-size build has been made.

@@ -178,9 +178,9 @@ failing port paths below do not fail in the block.
 
 The unit rows are from `make synth MTC_UNIT=...`. Those of `mtc_alloc`,
 `mtc_host` and `mtc_near_arb` were run hierarchically. The others were run
-flat, before the hierarchical setting became the default. The `mtc_near_arb` row is from
-the arbiter with registered grants, whose worst path is the host's ARVALID to
-the AR payload select. A unit's ports carry the same 40% budget as the
+flat, before the hierarchical setting became the default. The `mtc_near_arb`
+row is from the arbiter with registered grants, whose worst path is the
+host's ARVALID to the AR payload select. A unit's ports carry the same 40% budget as the
 block's, so a combinational path from an input to an output of a unit has
 only 450 ps, and most of the failing unit paths start at a port. Each is
 listed in the known issues.
@@ -222,13 +222,16 @@ that no package constant scales.
 
 | Unit | Cells | Die (um) | Last step | Worst setup, WC (ps) | Worst hold, BC (ps) | Router DRC | Every net routed |
 |---|---|---|---|---|---|---|---|
-| `mtc_near_arb` | 7,233 | 186 x 186 | global routing, stopped | -345 after CTS | +0.3 after CTS | not reached | not reached |
+| `mtc_near_arb` | 6,609 | 186 x 186 | global routing (detailed routing not finished) | +0.5 after global routing, +4.6 after CTS | +2.7 after global routing, +0.2 after CTS | not reached | not reached |
 | `mtc_ctrl` | 36,003 | 112 x 112 | global routing, stopped | +134 after CTS | 0.0 after CTS | not reached | not reached |
 
 No unit was routed to the end (`make pnr MTC_UNIT=...`). The `mtc_near_arb`
-run stopped in a timing repair that made no progress on its input-to-output
-path, and the `mtc_ctrl` run could not finish global routing in the time
-left on a shared machine. `mtc_migrate`, `mtc_alloc`, `mtc_comp`,
+row is from the arbiter with registered grants, read from the flow's stage
+reports after CTS and global routing, because `syn/report.py --layout` needs
+the routed database. Its detailed routing had not finished when the figures
+were written. The worst setup path after global routing runs from the host's
+ARVALID to the AR payload. The `mtc_ctrl` run could not finish global routing
+in the time left on a shared machine. `mtc_migrate`, `mtc_alloc`, `mtc_comp`,
 `mtc_decomp`, `mtc_host` and `mtc_meta` have not been laid out.
 
 ## Packages
