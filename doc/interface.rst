@@ -418,8 +418,8 @@ host, 2 allocator, 3 migration) and a unit tag in bits 5:0. Responses may
 return in any order across IDs and must be in order per ID. W beats follow the
 order of their AWs. The block never issues a W beat before its AW has been
 accepted or is being accepted in the same cycle.
-The near-port arbiter drives every AR and AW from a grant register, so an
-address never changes under its valid. Its order and latency are given in the
+The near-port arbiter holds the grant of a stalled AR or AW, so an address
+never changes under its valid. Its order and latency are given in the
 Architecture document, section Near port sharing.
 
 .. list-table:: Near-tier layout (all bases are registers)
