@@ -386,8 +386,10 @@ Not run
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit.
        ``mtc_near_arb`` (on a 186 um die sized for its 6,192 port bits) was
-       placed, clock-tree synthesized and globally routed, and its detailed
-       routing had not finished when these figures were taken. It met setup
+       placed, clock-tree synthesized and globally routed. Its detailed
+       routing was stopped at 30% of the first pass, after 14 minutes,
+       because the router had reached 14.5 GB and was still growing on a
+       shared 24 GB machine. It met setup
        at WC and hold at BC after CTS (+4.6 and +0.2 ps) and after global
        routing (+0.5 and +2.7 ps, from the flow's own stage reports, because
        ``syn/report.py --layout`` needs the routed database). Its worst path

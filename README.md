@@ -222,15 +222,17 @@ that no package constant scales.
 
 | Unit | Cells | Die (um) | Last step | Worst setup, WC (ps) | Worst hold, BC (ps) | Router DRC | Every net routed |
 |---|---|---|---|---|---|---|---|
-| `mtc_near_arb` | 6,609 | 186 x 186 | global routing (detailed routing not finished) | +0.5 after global routing, +4.6 after CTS | +2.7 after global routing, +0.2 after CTS | not reached | not reached |
+| `mtc_near_arb` | 6,609 | 186 x 186 | detailed routing, stopped at 30% of its first pass | +0.5 after global routing, +4.6 after CTS | +2.7 after global routing, +0.2 after CTS | not reached | not reached |
 | `mtc_ctrl` | 36,003 | 112 x 112 | global routing, stopped | +134 after CTS | 0.0 after CTS | not reached | not reached |
 
 No unit was routed to the end (`make pnr MTC_UNIT=...`). The `mtc_near_arb`
 row is from the arbiter with registered grants, read from the flow's stage
 reports after CTS and global routing, because `syn/report.py --layout` needs
-the routed database. Its detailed routing had not finished when the figures
-were written. The worst setup path after global routing runs from the host's
-ARVALID to the AR payload. The `mtc_ctrl` run could not finish global routing
+the routed database. Its detailed routing was stopped at 30% of the first
+pass, after 14 minutes, because the router had reached 14.5 GB and grew by
+about 3 GB with every tenth of the die on a shared 24 GB machine. The worst
+setup path after global routing runs from the host's ARVALID to the AR
+payload. The `mtc_ctrl` run could not finish global routing
 in the time left on a shared machine. `mtc_migrate`, `mtc_alloc`, `mtc_comp`,
 `mtc_decomp`, `mtc_host` and `mtc_meta` have not been laid out.
 
