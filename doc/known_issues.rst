@@ -386,22 +386,22 @@ Not run
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit.
        ``mtc_near_arb`` (on a 186 um die sized for its 6,192 port bits) was
-       placed, clock-tree synthesized and globally routed. Its detailed
-       routing was stopped at 30% of the first pass, after 14 minutes,
-       because the router had reached 14.5 GB and was still growing on a
-       shared 24 GB machine. It met setup
-       at WC and hold at BC after CTS (+4.6 and +0.2 ps) and after global
-       routing (+0.5 and +2.7 ps, from the flow's own stage reports, because
-       ``syn/report.py --layout`` needs the routed database). Its worst path
-       after global routing is the host's ARVALID to the AR payload, so
-       detailed routing may still push it below zero. ``mtc_ctrl`` was placed
-       and clock-tree synthesized and stopped in global routing, which could
-       not finish in the time left on a shared machine. After CTS it met
-       setup by 134 ps at WC and hold at BC. No unit has been routed to the
-       end, so there is no router DRC figure and no slack after routing. ``mtc_migrate``, ``mtc_alloc``, ``mtc_comp``,
-       ``mtc_decomp``, ``mtc_host`` and ``mtc_meta`` have not been laid out,
-       because each needs more than an hour to route on the build machine,
-       and no reduced-size build has been made.
+       placed, clock-tree synthesized and globally routed. Its detailed routing
+       was stopped at 30% of the first pass, after 14 minutes, because the
+       router had reached 14.5 GB and was still growing on a shared 24 GB
+       machine. It met setup at WC and hold at BC after CTS (+4.6 and +0.2 ps)
+       and after global routing (+0.5 and +2.7 ps, from the flow's own stage
+       reports, because ``syn/report.py --layout`` needs the routed database).
+       Its worst path after global routing is the host's ARVALID to the AR
+       payload, so detailed routing may still push it below zero. ``mtc_ctrl``
+       was placed and clock-tree synthesized and stopped in global routing,
+       which could not finish in the time left on a shared machine. After CTS
+       it met setup by 134 ps at WC and hold at BC. No unit has been routed to
+       the end, so there is no router DRC figure and no slack after routing.
+       ``mtc_migrate``, ``mtc_alloc``, ``mtc_comp``, ``mtc_decomp``,
+       ``mtc_host`` and ``mtc_meta`` have not been laid out, because each needs
+       more than an hour to route on the build machine, and no reduced-size
+       build has been made.
    * - Gate-level simulation (``make gates``)
      - The host test has not passed on a netlist of the whole block. On the
        hierarchical synthesis of the block (870,525 cells, from an earlier
