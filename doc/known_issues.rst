@@ -49,10 +49,32 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is marked known.
+One test of ``dv/tests.list`` is marked known, and one proof of
+``dv/formal/proofs.list``, the allocator's slot rule (see the allocator slot
+proof under open weaknesses).
 
-One proof of ``dv/formal/proofs.list`` is marked known, the
-allocator's slot rule (see the allocator slot proof under open weaknesses).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_review3_dry_free_race``
+     - In round 7 of seed 1 the class-1 slot freed by a promotion stays
+       unused for 40,000 cycles, so the dry page of that class is never
+       compressed again. The test moves the promotion towards the point
+       where the free just misses the dry page's empty answer, and with the
+       near-port arbiter's registered grants the metadata and allocator near
+       reads leave a cycle later, which puts that point on a round of seed 1.
+       Over seeds 1 to 6 with ``+first_delay=150`` and ``170``, the RTL
+       before that change fails 3 of the 12 runs (seed 2 and 3 at 150, seed
+       5 at 170) and the current RTL also 3 (seed 1 and 2 at 150, seed 5 at
+       170), so the lost update is in the dry-page bookkeeping of the
+       migration sweep and the allocator, not in the arbiter. The sweep
+       clears a dry class three cycles after a slot of it is freed. With that
+       delay raised to 16 cycles, seeds 1 and 2 pass, which points at a free
+       that stays in flight in the allocator for longer. The delay has not
+       been changed, because that bound has not been worked out.
 
 Failing timing paths
 --------------------
@@ -89,16 +111,6 @@ metadata unit meets timing.
      - The AR size sets the byte range that the hazard compare against
        every write tracker uses in the handshake cycle, behind the port's
        40% input delay.
-   * - ``mtc_near_arb``, ``src_req_i`` to ``near_req_o``, -50 ps, and to
-       ``src_rsp_o``, -20 ps. After CTS in ``make pnr
-       MTC_UNIT=mtc_near_arb``, -345 ps from a source's request valid
-       (``src_req_i[2680]``) to ``near_req_o[308]``, 706 failing endpoints
-     - The arbiter selects the request combinationally from its inputs to
-       the near-tier port, so the path is input to output. In the layout it
-       takes 795 ps against the 450 ps the port budgets leave, part of it in
-       wires to pins spread over a 186 um die. The timing repair cannot fix
-       it. A register stage on the request side, or a grant registered one
-       cycle ahead, is needed in the RTL.
    * - ``mtc_host``, ``fwd_i`` to the read tracker state, -239 ps, to
        ``u_read.done_o``, -135 ps, and to the slot flags of ``u_read.u_data``
        (``poisoned_q``, ``filled_o``, ``forwarded_q``), -97 to -92 ps
@@ -208,14 +220,15 @@ Open weaknesses
        per read to one per failed line.
    * - Far-page latency margin
      - The last line of an ``LZ4_compress_default`` page returns its first
-       beat at most 408 cycles after AR with a metadata miss (median 406)
+       beat at most 409 cycles after AR with a metadata miss (median 407)
        and 341 with a hit, against 420 (``make test``,
        ``top_perf_far_latency``). On the 16 densest ELF pages (520 to 725
-       sequences) the miss takes at most 409 cycles and the hit 342
-       (``top_perf_far_latency_dense``). The slowest miss spends 66 cycles to
-       the fill, 8 to the far AR, 61 to the first far beat, 272 from there to
-       the frame write of line 63 and 2 to R, so the margin is 11 cycles. The
-       decoder needs 256 cycles at 16 bytes a cycle and took at most 270
+       sequences) the miss takes at most 410 cycles and the hit 342
+       (``top_perf_far_latency_dense``). The slowest miss spends 67 cycles to
+       the fill, 8 to the far AR, 61 to the first far beat, 273 from there to
+       the frame write of line 63 and 1 to R, so the margin is 10 cycles. The
+       fill read waits one cycle for the near-port arbiter's registered grant.
+       The decoder needs 256 cycles at 16 bytes a cycle and took at most 270
        from the first beat to the last line, over 509 corpus pages
        (``decomp_latency``) and over the 16 densest pages
        (``decomp_latency_dense``). The corpus is read from the files of the
@@ -228,7 +241,7 @@ Open weaknesses
        three sequences a cycle set that pace, and the executor's fourth
        sequence does not help it. Read at the top level with a metadata miss
        at 60 cycles of near and far latency, the last line of either stream
-       returns 491 cycles after AR (``top_worst_streams``).
+       returns 492 cycles after AR (``top_worst_streams``).
    * - Decoder timing
      - The decoder with four sequences a beat meets 2,500 ps at the ASAP7
        RVT slow corner before placement, with 390 ps to spare and no failing
@@ -367,17 +380,23 @@ Not run
      - Reason
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit.
-       ``mtc_near_arb`` (on a 186 um die sized for its 6,192 port bits) and
-       ``mtc_ctrl`` were placed and clock-tree synthesized and both stopped in
-       global routing, ``mtc_near_arb`` in a timing repair that made no
-       progress (see the failing timing paths) and ``mtc_ctrl`` because its
-       routing could not finish in the time left on a shared machine. After
-       CTS ``mtc_ctrl`` met setup by 134 ps at WC and hold at BC. No unit has
-       been routed to the end, so there is no router DRC figure and no slack
-       after routing. ``mtc_migrate``, ``mtc_alloc``, ``mtc_comp``,
-       ``mtc_decomp``, ``mtc_host`` and ``mtc_meta`` have not been laid out,
-       because each needs more than an hour to route on the build machine,
-       and no reduced-size build has been made.
+       ``mtc_near_arb`` (on a 186 um die sized for its 6,192 port bits) was
+       placed, clock-tree synthesized and globally routed. Its detailed routing
+       was stopped at 30% of the first pass, after 14 minutes, because the
+       router had reached 14.5 GB and was still growing on a shared 24 GB
+       machine. It met setup at WC and hold at BC after CTS (+4.6 and +0.2 ps)
+       and after global routing (+0.5 and +2.7 ps, from the flow's own stage
+       reports, because ``syn/report.py --layout`` needs the routed database).
+       Its worst path after global routing is the host's ARVALID to the AR
+       payload, so detailed routing may still push it below zero. ``mtc_ctrl``
+       was placed and clock-tree synthesized and stopped in global routing,
+       which could not finish in the time left on a shared machine. After CTS
+       it met setup by 134 ps at WC and hold at BC. No unit has been routed to
+       the end, so there is no router DRC figure and no slack after routing.
+       ``mtc_migrate``, ``mtc_alloc``, ``mtc_comp``, ``mtc_decomp``,
+       ``mtc_host`` and ``mtc_meta`` have not been laid out, because each needs
+       more than an hour to route on the build machine, and no reduced-size
+       build has been made.
    * - Gate-level simulation (``make gates``)
      - The host test has not passed on a netlist of the whole block. On the
        hierarchical synthesis of the block (870,525 cells, from an earlier

@@ -102,10 +102,10 @@ the requirements.
 
 | Target | Required | Measured | By |
 |---|---|---|---|
-| Random near reads, 60-cycle model, 4,096 consecutive warm pages | at least 0.9 lines per cycle | 0.928 (0.450 on a random warm page set, 0.197 with cold metadata) | `make test` (`top_perf_near_throughput`) |
+| Random near reads, 60-cycle model, 4,096 consecutive warm pages | at least 0.9 lines per cycle | 0.928 (0.445 on a random warm page set, 0.199 with cold metadata) | `make test` (`top_perf_near_throughput`) |
 | Added latency on a metadata hit | at most 6 cycles | 6 (maximum and median over 256 reads) | `make test` (`top_perf_hit_latency`) |
-| Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata hit: max 341, median 339; metadata miss: max 408, median 406; the 16 densest ELF pages (520 to 725 sequences): max 342 with a hit, 409 with a miss | `make test` (`top_perf_far_latency`, `top_perf_far_latency_dense`) |
-| Any stream, however malformed | ends within 1,200 cycles | 439 cycles AR to last beat at the top level, 281 cycles after the last beat in the decoder bench; the worst legal streams end 356 cycles after their first beat in the decoder bench and return their last line 491 cycles after AR at the top level with a metadata miss | `make test` (`top_far_malformed`, `decomp_fuzz_subset`, `decomp_worst`, `top_worst_streams`) |
+| Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata hit: max 341, median 339; metadata miss: max 409, median 407; the 16 densest ELF pages (520 to 725 sequences): max 342 with a hit, 410 with a miss | `make test` (`top_perf_far_latency`, `top_perf_far_latency_dense`) |
+| Any stream, however malformed | ends within 1,200 cycles | 430 cycles AR to last beat at the top level, 281 cycles after the last beat in the decoder bench; the worst legal streams end 356 cycles after their first beat in the decoder bench and return their last line 492 cycles after AR at the top level with a metadata miss | `make test` (`top_far_malformed`, `decomp_fuzz_subset`, `decomp_worst`, `top_worst_streams`) |
 | Compressed size over the corpus | at most 1.25 times `LZ4_compress_default` | 1.103 (ELF 1.118, Python 1.101) over 552 pages, alone and back to back | `make test` (`comp_ratio`) |
 | Compressor rate, every corpus page and corner page | 8 input bytes per cycle, 512 cycles plus a fixed depth of 56 | corpus alone: median 538, worst 556 cycles from first line to result; back to back: median 536, worst 554 from result to result; corner pages alone: worst 554 | `make test` (`comp_ratio`, `comp_synthetic_rate`) |
 | Fuzzed streams | 200,000, no hang, no write outside a buffer, no data after an error, at least 99.9% agreement with `LZ4_decompress_safe` | 200,000 with 0 hangs, 0 failures, 99.962% agreement (66 zero-offset streams) | `make fuzz` |
@@ -168,7 +168,7 @@ failing port paths below do not fail in the block.
 
 | Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints | Yosys CPU time |
 |---|---|---|---|---|---|---|
-| `mtc_near_arb` | 7,233 | 637 | none | -50 | 582 | 23 s |
+| `mtc_near_arb` | 6,609 | 611 | none | +158.6 | 0 | 21 s |
 | `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
 | `mtc_migrate` | 67,750 | 9,723 | none | +281 | 0 | 228 s |
 | `mtc_comp` | 125,038 | 32,242 | 64 `fakeregfile_128x64` | +538.5 | 0 | 661 s (23 min wall on a loaded machine) |
@@ -178,8 +178,10 @@ failing port paths below do not fail in the block.
 | `mtc_meta` | 70,078 | 63,910 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | +141.5 | 0 | 354 s (10 min 46 s wall on a loaded machine) |
 
 The unit rows are from `make synth MTC_UNIT=...`. Those of `mtc_alloc`,
-`mtc_host`, `mtc_meta` and `mtc_comp` were run hierarchically, the others
-flat, before the hierarchical setting became the default. A unit's ports carry the same 40% budget as the
+`mtc_host`, `mtc_meta`, `mtc_comp` and `mtc_near_arb` were run hierarchically, the
+others flat, before the hierarchical setting became the default. The `mtc_near_arb`
+row is from the arbiter with registered grants, whose worst path is the
+host's ARVALID to the AR payload select. A unit's ports carry the same 40% budget as the
 block's, so a combinational path from an input to an output of a unit has
 only 450 ps, and most of the failing unit paths start at a port. Each is
 listed in the known issues.
@@ -221,13 +223,18 @@ that no package constant scales.
 
 | Unit | Cells | Die (um) | Last step | Worst setup, WC (ps) | Worst hold, BC (ps) | Router DRC | Every net routed |
 |---|---|---|---|---|---|---|---|
-| `mtc_near_arb` | 7,233 | 186 x 186 | global routing, stopped | -345 after CTS | +0.3 after CTS | not reached | not reached |
+| `mtc_near_arb` | 6,609 | 186 x 186 | detailed routing, stopped at 30% of its first pass | +0.5 after global routing, +4.6 after CTS | +2.7 after global routing, +0.2 after CTS | not reached | not reached |
 | `mtc_ctrl` | 36,003 | 112 x 112 | global routing, stopped | +134 after CTS | 0.0 after CTS | not reached | not reached |
 
 No unit was routed to the end (`make pnr MTC_UNIT=...`). The `mtc_near_arb`
-run stopped in a timing repair that made no progress on its input-to-output
-path, and the `mtc_ctrl` run could not finish global routing in the time
-left on a shared machine. `mtc_migrate`, `mtc_alloc`, `mtc_comp`,
+row is from the arbiter with registered grants, read from the flow's stage
+reports after CTS and global routing, because `syn/report.py --layout` needs
+the routed database. Its detailed routing was stopped at 30% of the first
+pass, after 14 minutes, because the router had reached 14.5 GB and grew by
+about 3 GB with every tenth of the die on a shared 24 GB machine. The worst
+setup path after global routing runs from the host's ARVALID to the AR
+payload. The `mtc_ctrl` run could not finish global routing
+in the time left on a shared machine. `mtc_migrate`, `mtc_alloc`, `mtc_comp`,
 `mtc_decomp`, `mtc_host` and `mtc_meta` have not been laid out.
 
 ## Packages
