@@ -213,50 +213,49 @@ module mtc_host_read
   assign alloc_decerr   = stage_decerr_q;
   assign alloc_disabled = stage_disabled_q;
 
-  // Older overlapping writes. The AR is compared with every write tracker in
-  // its handshake cycle, and the staged set is kept up to date from then on,
-  // so the allocation cycle only compares the one write allocated with it.
-  // Writes allocated while the AR waits are older, because the stages
+  // Older overlapping writes. The handshake cycle compares only pages,
+  // because the line range depends on the AR size, which comes late on the
+  // port. The lines are compared from the staged range in the allocation
+  // cycle. Writes allocated while the AR waits are older, because the stages
   // allocate in handshake order.
-  logic [WriteTrackers-1:0] accept_deps;
-  logic [WriteTrackers-1:0] stage_deps_q;
-  logic [WriteTrackers-1:0] stage_deps_d;
+  logic [WriteTrackers-1:0] accept_pages;
+  logic [WriteTrackers-1:0] stage_pages_q;
+  logic [WriteTrackers-1:0] stage_pages_d;
+  logic [WriteTrackers-1:0] staged_pages;
   logic [WriteTrackers-1:0] staged_deps;
   logic [WriteTrackers-1:0] alloc_write;
 
   always_comb begin
-    accept_deps = '0;
+    accept_pages = wr_hazard_i & ~wr_done_i;
     for (int w = 0; w < WriteTrackers; w++) begin
-      if (wr_hazard_i[w] && !wr_done_i[w] && wr_page_i[w] == decoded.page && overlaps(
-              wr_first_i[w], wr_last_i[w], decoded.first, decoded.last
-          )) begin
-        accept_deps[w] = 1'b1;
-      end
+      if (wr_page_i[w] != decoded.page) accept_pages[w] = 1'b0;
     end
-    if (wr_alloc_i && wr_alloc_page_i == decoded.page && overlaps(
-            wr_alloc_first_i, wr_alloc_last_i, decoded.first, decoded.last
-        )) begin
-      accept_deps[wr_alloc_tag_i] = 1'b1;
-    end
+    if (wr_alloc_i) accept_pages[wr_alloc_tag_i] = wr_alloc_page_i == decoded.page;
   end
 
   always_comb begin
-    alloc_write = '0;
-    if (wr_alloc_i && wr_alloc_page_i == stage_q.page && overlaps(
-            wr_alloc_first_i, wr_alloc_last_i, stage_q.first, stage_q.last
-        )) begin
-      alloc_write[wr_alloc_tag_i] = 1'b1;
+    staged_pages = stage_pages_q;
+    alloc_write  = '0;
+    if (wr_alloc_i) begin
+      staged_pages[wr_alloc_tag_i] = wr_alloc_page_i == stage_q.page;
+      alloc_write[wr_alloc_tag_i] = wr_alloc_page_i == stage_q.page &&
+          overlaps(wr_alloc_first_i, wr_alloc_last_i, stage_q.first, stage_q.last);
     end
-    staged_deps = (stage_deps_q & ~wr_done_i) | alloc_write;
-    alloc_deps  = (alloc_decerr || alloc_disabled) ? '0 : staged_deps;
+    staged_deps = alloc_write;
+    for (int w = 0; w < WriteTrackers; w++) begin
+      if (stage_pages_q[w] && wr_hazard_i[w] && !wr_done_i[w] && overlaps(
+              wr_first_i[w], wr_last_i[w], stage_q.first, stage_q.last
+          )) begin
+        staged_deps[w] = 1'b1;
+      end
+    end
+    alloc_deps = (alloc_decerr || alloc_disabled) ? '0 : staged_deps;
   end
 
-  // The decision to look up at once does not wait for this cycle's finished
-  // writes, to keep the metadata answer out of the lookup request path. A
-  // read held back by a write that finishes now leaves the hazard state in
-  // the next cycle.
-  assign alloc_waits  = (stage_deps_q | alloc_write) != '0;
-  assign stage_deps_d = ar_taken ? accept_deps : (alloc ? '0 : staged_deps);
+  // A write whose done pulse comes in this cycle has already dropped its
+  // hazard flag, so the read looks up at once, as a waiting one would.
+  assign alloc_waits   = staged_deps != '0;
+  assign stage_pages_d = ar_taken ? accept_pages : (alloc ? '0 : staged_pages);
 
   // Same-ID predecessor. A read waits for the youngest older read of its ID
   // only until that one starts its beats, because the beat builder sends one
@@ -500,13 +499,13 @@ module mtc_host_read
       end
       stage_valid_q    <= 1'b0;
       stage_q          <= '0;
-      stage_deps_q     <= '0;
+      stage_pages_q    <= '0;
       stage_pred_q     <= 1'b0;
       stage_pred_tag_q <= '0;
     end else begin
       entry_q          <= entry_d;
       stage_valid_q    <= ar_taken || (stage_valid_q && !alloc);
-      stage_deps_q     <= stage_deps_d;
+      stage_pages_q    <= stage_pages_d;
       stage_pred_q     <= stage_pred_d;
       stage_pred_tag_q <= stage_pred_tag_d;
       if (ar_taken) stage_q <= decoded;
