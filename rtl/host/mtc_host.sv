@@ -149,6 +149,9 @@ module mtc_host
   logic                                      wr_alloc_any;
   logic                                      read_older_q;
   logic      [     ReadTagW-1:0]             issue_tag;
+  logic                                      rd_queued;
+  logic                                      wr_queued;
+  logic      [     ReadTagW-1:0]             queued_tag;
 
   always_comb begin
     rd_rsp       = meta_rsp_i;
@@ -204,6 +207,8 @@ module mtc_host
       .pending_last_o  (rd_pending_last),
       .issue_i         (rd_issue),
       .issue_tag_i     (issue_tag),
+      .queued_i        (rd_queued),
+      .queued_tag_i    (queued_tag),
       .meta_rsp_i      (rd_rsp),
       .meta_wake_i     (meta_wake_i),
       .tick_i          (tick),
@@ -268,6 +273,8 @@ module mtc_host
       .pending_last_o     (wr_pending_last),
       .issue_i            (wr_issue),
       .issue_tag_i        (issue_tag[WriteTagW-1:0]),
+      .queued_i           (wr_queued),
+      .queued_tag_i       (queued_tag[WriteTagW-1:0]),
       .meta_rsp_i         (wr_rsp),
       .meta_wake_i        (meta_wake_i),
       .tick_i             (tick),
@@ -333,48 +340,89 @@ module mtc_host
   // than a fresh transaction, so they go first, and reads and writes take
   // turns within each group. A request that was shown and not taken is
   // registered and shown again until it is, so the payload stays stable.
-  logic      held_q;
-  meta_req_t held_req_q;
-  logic      write_turn_q;
-  logic      pending_any;
-  logic      pick_write;
-  logic      issue_write;
-  logic      handshake;
+  logic                     held_q;
+  meta_req_t                held_req_q;
+  logic                     write_turn_q;
+  logic                     pick_write;
+  logic                     issue_write;
+  logic                     handshake;
 
-  assign pending_any = rd_pending_valid || wr_pending_valid;
+  // Replay register. A replay is picked from the two trackers' pending
+  // outputs into a register here and shown a cycle later. This costs a
+  // replay one cycle and keeps the tracker picks out of the metadata unit's
+  // stage 0. The tracker in the register stays pending until it is issued,
+  // so both trackers leave it out of their picks.
+  //
+  // A fresh request that was not taken is held and goes pending meanwhile,
+  // so its tracker can reach the register while the held copy is issued. The
+  // register therefore drops any entry whose tag is issued, and never loads
+  // the tag issued in the same cycle.
+  logic                     replay_valid_q;
+  meta_req_t                replay_req_q;
+  logic                     replay_turn_q;
+  logic                     replay_write;
+  logic                     replay_any;
+  logic      [MetaTagW-1:0] replay_tag;
+  logic                     replay_taken;
+  logic                     replay_load;
 
-  always_comb begin
-    if (pending_any) begin
-      pick_write = wr_pending_valid && (write_turn_q || !rd_pending_valid);
-    end else begin
-      pick_write = wr_new && (write_turn_q || !rd_new);
+  assign replay_any = rd_pending_valid || wr_pending_valid;
+  assign replay_write = wr_pending_valid && (replay_turn_q || !rd_pending_valid);
+  assign replay_tag   = replay_write ? {1'b1, (MetaTagW - 1)'(wr_pending_tag)}
+                                     : {1'b0, (MetaTagW - 1)'(rd_pending_tag)};
+  assign replay_taken = handshake && meta_req_o.tag == replay_req_q.tag;
+  assign replay_load = !replay_valid_q || replay_taken;
+
+  assign rd_queued = replay_valid_q && !replay_req_q.tag[MetaTagW-1];
+  assign wr_queued = replay_valid_q && replay_req_q.tag[MetaTagW-1];
+  assign queued_tag = replay_req_q.tag[ReadTagW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_valid_q <= 1'b0;
+      replay_req_q   <= '0;
+      replay_turn_q  <= 1'b0;
+    end else if (replay_load) begin
+      replay_valid_q     <= replay_any && !(handshake && meta_req_o.tag == replay_tag);
+      replay_req_q       <= '0;
+      replay_req_q.valid <= 1'b1;
+      replay_req_q.tag   <= replay_tag;
+      if (replay_write) begin
+        replay_req_q.op         <= MetaLookupWrite;
+        replay_req_q.page       <= wr_pending_page;
+        replay_req_q.first_line <= wr_pending_first;
+        replay_req_q.last_line  <= wr_pending_last;
+      end else begin
+        replay_req_q.op         <= MetaLookupRead;
+        replay_req_q.page       <= rd_pending_page;
+        replay_req_q.first_line <= rd_pending_first;
+        replay_req_q.last_line  <= rd_pending_last;
+      end
+      if (replay_any) replay_turn_q <= !replay_write;
     end
   end
 
+  assign pick_write = wr_new && (write_turn_q || !rd_new);
+
   always_comb begin
-    meta_req_o       = '0;
-    meta_req_o.valid = pending_any || rd_new || wr_new;
-    meta_req_o.op    = pick_write ? MetaLookupWrite : MetaLookupRead;
-    if (pending_any && pick_write) begin
-      meta_req_o.tag        = {1'b1, (MetaTagW - 1)'(wr_pending_tag)};
-      meta_req_o.page       = wr_pending_page;
-      meta_req_o.first_line = wr_pending_first;
-      meta_req_o.last_line  = wr_pending_last;
-    end else if (pending_any) begin
-      meta_req_o.tag        = {1'b0, (MetaTagW - 1)'(rd_pending_tag)};
-      meta_req_o.page       = rd_pending_page;
-      meta_req_o.first_line = rd_pending_first;
-      meta_req_o.last_line  = rd_pending_last;
-    end else if (pick_write) begin
-      meta_req_o.tag        = {1'b1, (MetaTagW - 1)'(wr_new_tag)};
-      meta_req_o.page       = wr_new_page;
-      meta_req_o.first_line = wr_new_first;
-      meta_req_o.last_line  = wr_new_last;
+    meta_req_o = '0;
+    if (replay_valid_q) begin
+      meta_req_o = replay_req_q;
     end else begin
-      meta_req_o.tag        = {1'b0, (MetaTagW - 1)'(rd_new_tag)};
-      meta_req_o.page       = rd_new_page;
-      meta_req_o.first_line = rd_new_first;
-      meta_req_o.last_line  = rd_new_last;
+      meta_req_o.valid = rd_new || wr_new;
+      if (pick_write) begin
+        meta_req_o.op         = MetaLookupWrite;
+        meta_req_o.tag        = {1'b1, (MetaTagW - 1)'(wr_new_tag)};
+        meta_req_o.page       = wr_new_page;
+        meta_req_o.first_line = wr_new_first;
+        meta_req_o.last_line  = wr_new_last;
+      end else begin
+        meta_req_o.op         = MetaLookupRead;
+        meta_req_o.tag        = {1'b0, (MetaTagW - 1)'(rd_new_tag)};
+        meta_req_o.page       = rd_new_page;
+        meta_req_o.first_line = rd_new_first;
+        meta_req_o.last_line  = rd_new_last;
+      end
     end
     if (held_q) meta_req_o = held_req_q;
     meta_req_o.valid = active && meta_req_o.valid;
@@ -394,7 +442,7 @@ module mtc_host
     end else begin
       held_q     <= meta_req_o.valid && !meta_req_ready_i;
       held_req_q <= meta_req_o;
-      if (handshake && !held_q) write_turn_q <= !issue_write;
+      if (handshake && !held_q && !replay_valid_q) write_turn_q <= !issue_write;
     end
   end
 
@@ -518,6 +566,8 @@ module mtc_host
   `MTC_ASSERT_STABLE(MetaReqStable, meta_req_o.valid, meta_req_ready_i, meta_req_o, clk_i, rst_ni)
   `MTC_ASSERT(OneAnswerKind, !(rd_rsp.valid && wr_rsp.valid), clk_i, rst_ni)
   `MTC_ASSERT(EnabledOutOfReset, active_q, clk_i, rst_ni)
+  `MTC_ASSERT(ReplayKeptUntilTaken, replay_valid_q && !replay_taken |=> replay_valid_q && $stable
+                                    (replay_req_q), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Ordering. R beats of one burst are never split by another burst, a read

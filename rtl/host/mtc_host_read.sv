@@ -59,6 +59,8 @@ module mtc_host_read
     output logic       [   LineW-1:0] pending_first_o,
     output logic       [   LineW-1:0] pending_last_o,
     input  logic                      issue_i,
+    input  logic                      queued_i,
+    input  logic       [ReadTagW-1:0] queued_tag_i,
     input  logic       [ReadTagW-1:0] issue_tag_i,
     input  meta_rsp_t                 meta_rsp_i,
     input  meta_wake_t                meta_wake_i,
@@ -684,7 +686,8 @@ module mtc_host_read
 
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_replay
     assign replay_request[i] = lookup_pending[i] &&
-                               !(pending_valid_q && pending_tag_q == ReadTagW'(i));
+                               !(pending_valid_q && pending_tag_q == ReadTagW'(i)) &&
+                               !(queued_i && queued_tag_i == ReadTagW'(i));
   end
 
   mtc_host_oldest #(
@@ -707,11 +710,12 @@ module mtc_host_read
     end
   end
 
-  assign pending_valid_o = pending_valid_q && lookup_pending[pending_tag_q];
-  assign pending_tag_o   = pending_tag_q;
-  assign pending_page_o  = fixed_q[pending_tag_q].txn.page;
+  assign pending_valid_o = pending_valid_q && lookup_pending[pending_tag_q] &&
+                           !(queued_i && queued_tag_i == pending_tag_q);
+  assign pending_tag_o = pending_tag_q;
+  assign pending_page_o = fixed_q[pending_tag_q].txn.page;
   assign pending_first_o = fixed_q[pending_tag_q].txn.first;
-  assign pending_last_o  = fixed_q[pending_tag_q].txn.last;
+  assign pending_last_o = fixed_q[pending_tag_q].txn.last;
 
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_export
     assign released[i] = release_valid && release_tag == ReadTagW'(i);

@@ -63,6 +63,8 @@ module mtc_host_write
     output logic       [    LineW-1:0] pending_first_o,
     output logic       [    LineW-1:0] pending_last_o,
     input  logic                       issue_i,
+    input  logic                       queued_i,
+    input  logic       [WriteTagW-1:0] queued_tag_i,
     input  logic       [WriteTagW-1:0] issue_tag_i,
     input  meta_rsp_t                  meta_rsp_i,
     input  meta_wake_t                 meta_wake_i,
@@ -380,7 +382,8 @@ module mtc_host_write
 
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_replay
     assign replay_request[i] = lookup_pending[i] &&
-                               !(pending_valid_q && pending_tag_q == WriteTagW'(i));
+                               !(pending_valid_q && pending_tag_q == WriteTagW'(i)) &&
+                               !(queued_i && queued_tag_i == WriteTagW'(i));
   end
 
   mtc_host_pick #(
@@ -410,8 +413,9 @@ module mtc_host_write
     end
   end
 
-  assign pending_valid_o = pending_valid_q && lookup_pending[pending_tag_q];
-  assign pending_tag_o   = pending_tag_q;
+  assign pending_valid_o = pending_valid_q && lookup_pending[pending_tag_q] &&
+                           !(queued_i && queued_tag_i == pending_tag_q);
+  assign pending_tag_o = pending_tag_q;
 
   // Near AW issue
   logic     [WriteTrackers-1:0] issue_ready;
