@@ -351,6 +351,16 @@ module mtc_host_read
     );
   end
 
+  // Forwarded lines are registered before they are counted and written. The
+  // tag picks one of the trackers' line ranges and slot bases, and that mux
+  // with the checks behind it does not fit after a port's input delay.
+  fwd_line_t fwd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fwd_q <= '0;
+    else fwd_q <= fwd_i;
+  end
+
   // Shared events, decoded once
   logic [ReadTagW-1:0] near_tag;
   logic [ReadTagW-1:0] fwd_tag;
@@ -358,16 +368,16 @@ module mtc_host_read
   logic                fwd_in_range;
 
   assign near_tag = near_r_i.id[ReadTagW-1:0];
-  assign fwd_tag = fwd_i.tag;
+  assign fwd_tag = fwd_q.tag;
   assign near_tag_slot = entry_q[near_tag].near_slot;
   assign near_error = near_r_i.resp[1];
-  assign fwd_in_range = fwd_i.line >= fixed_q[fwd_tag].txn.first &&
-                        fwd_i.line <= fixed_q[fwd_tag].txn.last;
+  assign fwd_in_range = fwd_q.line >= fixed_q[fwd_tag].txn.first &&
+                        fwd_q.line <= fixed_q[fwd_tag].txn.last;
   assign slot_write = near_r_valid_i && entry_q[near_tag].state == RdNear;
   assign slot_write_index = near_tag_slot;
   assign slot_write_poison = near_error;
-  assign fwd_write = fwd_i.valid && entry_q[fwd_tag].state == RdJob && fwd_in_range;
-  assign fwd_write_index = fixed_q[fwd_tag].base + (fwd_i.line - fixed_q[fwd_tag].txn.first);
+  assign fwd_write = fwd_q.valid && entry_q[fwd_tag].state == RdJob && fwd_in_range;
+  assign fwd_write_index = fixed_q[fwd_tag].base + (fwd_q.line - fixed_q[fwd_tag].txn.first);
   assign err_o = near_r_valid_i && near_error && !entry_q[near_tag].err_sent;
   assign err_page_o = fixed_q[near_tag].txn.page;
 
@@ -623,8 +633,8 @@ module mtc_host_read
       .near_poison_i    (slot_write_poison),
       .fwd_write_i      (fwd_write),
       .fwd_index_i      (fwd_write_index),
-      .fwd_data_i       (fwd_i.data),
-      .fwd_poison_i     (fwd_i.poison),
+      .fwd_data_i       (fwd_q.data),
+      .fwd_poison_i     (fwd_q.poison),
       .filled_o         (slot_filled)
   );
 
@@ -753,7 +763,7 @@ module mtc_host_read
   `MTC_ASSERT(NearQueueNeverFull, !(near_queue_push && near_queue_full), clk_i, rst_ni)
   `MTC_ASSERT(NearBeatOwned, near_r_valid_i |-> entry_q[near_r_i.id[ReadTagW-1:0]].state == RdNear,
               clk_i, rst_ni)
-  `MTC_ASSERT(ForwardOwned, fwd_i.valid |-> fwd_write, clk_i, rst_ni)
+  `MTC_ASSERT(ForwardOwned, fwd_q.valid |-> fwd_write, clk_i, rst_ni)
   `MTC_ASSERT(ForwardSlotEmpty, fwd_write |-> !slot_filled[fwd_write_index], clk_i, rst_ni)
   `MTC_ASSERT(NearSlotEmpty, slot_write |-> !slot_filled[slot_write_index], clk_i, rst_ni)
   `MTC_ASSERT(AnswerWhileLooking, ((lookup_ok | lookup_job | lookup_fail) & ~looking) == '0, clk_i,
