@@ -19,6 +19,7 @@ rtl/host/mtc_host_oldest.sv
 rtl/host/mtc_host_slots.sv
 rtl/host/mtc_host_lookup.sv
 rtl/host/mtc_host_read_data.sv
+rtl/host/mtc_host_stage.sv
 rtl/host/mtc_host_read.sv
 rtl/host/mtc_host_write_data.sv
 rtl/host/mtc_host_write.sv

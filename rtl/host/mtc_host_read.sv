@@ -174,12 +174,6 @@ module mtc_host_read
   logic     [        LineW-1:0] fwd_write_index;
   logic     [        LineW-1:0] near_tag_slot;
 
-  function automatic logic overlaps(input logic [LineW-1:0] a_first, input logic [LineW-1:0] a_last,
-                                    input logic [LineW-1:0] b_first,
-                                    input logic [LineW-1:0] b_last);
-    return !(a_last < b_first || b_last < a_first);
-  endfunction
-
   always_comb begin
     tracker_free = 1'b0;
     alloc_tag    = '0;
@@ -196,68 +190,36 @@ module mtc_host_read
   assign ar_ready_o = active_i && (!stage_valid_q || alloc);
   assign ar_taken = ar_valid_i && ar_ready_o;
 
-  // The page count and enable are checked at the handshake, so the
-  // allocation cycle only reads two flops. A disabled block answers SLVERR
-  // even outside the page count.
-  logic stage_decerr_q;
-  logic stage_disabled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_decerr_q   <= 1'b0;
-      stage_disabled_q <= 1'b0;
-    end else if (ar_taken) begin
-      stage_decerr_q   <= cfg_i.enable && ({1'b0, decoded.page} >= cfg_i.page_count);
-      stage_disabled_q <= !cfg_i.enable;
-    end
-  end
-
-  assign alloc_decerr   = stage_decerr_q;
-  assign alloc_disabled = stage_disabled_q;
-
-  // Older overlapping writes. The handshake cycle compares only pages,
-  // because the line range depends on the AR size, which comes late on the
-  // port. The lines are compared from the staged range in the allocation
-  // cycle. Writes allocated while the AR waits are older, because the stages
-  // allocate in handshake order.
-  logic [WriteTrackers-1:0] accept_pages;
-  logic [WriteTrackers-1:0] stage_pages_q;
-  logic [WriteTrackers-1:0] stage_pages_d;
-  logic [WriteTrackers-1:0] staged_pages;
-  logic [WriteTrackers-1:0] staged_deps;
-  logic [WriteTrackers-1:0] alloc_write;
-
-  always_comb begin
-    accept_pages = wr_hazard_i & ~wr_done_i;
-    for (int w = 0; w < WriteTrackers; w++) begin
-      if (wr_page_i[w] != decoded.page) accept_pages[w] = 1'b0;
-    end
-    if (wr_alloc_i) accept_pages[wr_alloc_tag_i] = wr_alloc_page_i == decoded.page;
-  end
-
-  always_comb begin
-    staged_pages = stage_pages_q;
-    alloc_write  = '0;
-    if (wr_alloc_i) begin
-      staged_pages[wr_alloc_tag_i] = wr_alloc_page_i == stage_q.page;
-      alloc_write[wr_alloc_tag_i] = wr_alloc_page_i == stage_q.page &&
-          overlaps(wr_alloc_first_i, wr_alloc_last_i, stage_q.first, stage_q.last);
-    end
-    staged_deps = alloc_write;
-    for (int w = 0; w < WriteTrackers; w++) begin
-      if (stage_pages_q[w] && wr_hazard_i[w] && !wr_done_i[w] && overlaps(
-              wr_first_i[w], wr_last_i[w], stage_q.first, stage_q.last
-          )) begin
-        staged_deps[w] = 1'b1;
-      end
-    end
-    alloc_deps = (alloc_decerr || alloc_disabled) ? '0 : staged_deps;
-  end
-
-  // A write whose done pulse comes in this cycle has already dropped its
-  // hazard flag, so the read looks up at once, as a waiting one would.
-  assign alloc_waits   = staged_deps != '0;
-  assign stage_pages_d = ar_taken ? accept_pages : (alloc ? '0 : staged_pages);
+  // Page count, enable and older overlapping writes. Writes allocated while
+  // the AR waits are older, because the stages allocate in handshake order.
+  mtc_host_stage #(
+      .N         (WriteTrackers),
+      .NewIsOlder(1'b1)
+  ) u_stage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .taken_i      (ar_taken),
+      .page_i       (decoded.page),
+      .alloc_i      (alloc),
+      .stage_page_i (stage_q.page),
+      .stage_first_i(stage_q.first),
+      .stage_last_i (stage_q.last),
+      .hazard_i     (wr_hazard_i),
+      .page_set_i   (wr_page_i),
+      .first_set_i  (wr_first_i),
+      .last_set_i   (wr_last_i),
+      .done_i       (wr_done_i),
+      .new_i        (wr_alloc_i),
+      .new_tag_i    (wr_alloc_tag_i),
+      .new_page_i   (wr_alloc_page_i),
+      .new_first_i  (wr_alloc_first_i),
+      .new_last_i   (wr_alloc_last_i),
+      .decerr_o     (alloc_decerr),
+      .disabled_o   (alloc_disabled),
+      .waits_o      (alloc_waits),
+      .deps_o       (alloc_deps)
+  );
 
   // Same-ID predecessor. A read waits for the youngest older read of its ID
   // only until that one starts its beats, because the beat builder sends one
@@ -511,13 +473,11 @@ module mtc_host_read
       end
       stage_valid_q    <= 1'b0;
       stage_q          <= '0;
-      stage_pages_q    <= '0;
       stage_pred_q     <= 1'b0;
       stage_pred_tag_q <= '0;
     end else begin
       entry_q          <= entry_d;
       stage_valid_q    <= ar_taken || (stage_valid_q && !alloc);
-      stage_pages_q    <= stage_pages_d;
       stage_pred_q     <= stage_pred_d;
       stage_pred_tag_q <= stage_pred_tag_d;
       if (ar_taken) stage_q <= decoded;

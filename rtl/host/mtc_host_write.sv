@@ -150,12 +150,6 @@ module mtc_host_write
   logic                     release_valid;
   logic [    WriteTagW-1:0] release_tag;
 
-  function automatic logic overlaps(input logic [LineW-1:0] a_first, input logic [LineW-1:0] a_last,
-                                    input logic [LineW-1:0] b_first,
-                                    input logic [LineW-1:0] b_last);
-    return !(a_last < b_first || b_last < a_first);
-  endfunction
-
   always_comb begin
     tracker_free = 1'b0;
     alloc_tag    = '0;
@@ -173,89 +167,74 @@ module mtc_host_write
   assign aw_ready_o    = active_i && (!stage_valid_q || alloc);
   assign aw_taken      = aw_valid_i && aw_ready_o;
 
-  // The page count and enable are checked at the handshake, so the
-  // allocation cycle only reads two flops. A disabled block answers SLVERR
-  // even outside the page count.
-  logic stage_decerr_q;
-  logic stage_disabled_q;
+  // Page count, enable and older overlapping reads and writes. A read or
+  // write allocated in the handshake cycle is older. A read allocated while
+  // the AW waits is older too, but one allocated in the same cycle as the
+  // write is younger and is left out.
+  logic alloc_read_waits;
+  logic alloc_write_waits;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_decerr_q   <= 1'b0;
-      stage_disabled_q <= 1'b0;
-    end else if (aw_taken) begin
-      stage_decerr_q   <= cfg_i.enable && ({1'b0, decoded.page} >= cfg_i.page_count);
-      stage_disabled_q <= !cfg_i.enable;
-    end
-  end
+  mtc_host_stage #(
+      .N         (ReadTrackers),
+      .NewIsOlder(1'b0)
+  ) u_read_stage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .taken_i      (aw_taken),
+      .page_i       (decoded.page),
+      .alloc_i      (alloc),
+      .stage_page_i (stage_q.page),
+      .stage_first_i(stage_q.first),
+      .stage_last_i (stage_q.last),
+      .hazard_i     (rd_hazard_i),
+      .page_set_i   (rd_page_i),
+      .first_set_i  (rd_first_i),
+      .last_set_i   (rd_last_i),
+      .done_i       (rd_done_i),
+      .new_i        (rd_alloc_i),
+      .new_tag_i    (rd_alloc_tag_i),
+      .new_page_i   (rd_alloc_page_i),
+      .new_first_i  (rd_alloc_first_i),
+      .new_last_i   (rd_alloc_last_i),
+      .decerr_o     (alloc_decerr),
+      .disabled_o   (alloc_disabled),
+      .waits_o      (alloc_read_waits),
+      .deps_o       (alloc_read_deps)
+  );
 
-  assign alloc_decerr   = stage_decerr_q;
-  assign alloc_disabled = stage_disabled_q;
+  // The only write allocated while the AW waits is the AW itself, so the
+  // write set counts a new write in the handshake cycle alone
+  mtc_host_stage #(
+      .N         (WriteTrackers),
+      .NewIsOlder(1'b0)
+  ) u_write_stage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .taken_i      (aw_taken),
+      .page_i       (decoded.page),
+      .alloc_i      (alloc),
+      .stage_page_i (stage_q.page),
+      .stage_first_i(stage_q.first),
+      .stage_last_i (stage_q.last),
+      .hazard_i     (hazard_o),
+      .page_set_i   (page_o),
+      .first_set_i  (first_o),
+      .last_set_i   (last_o),
+      .done_i       (done_o),
+      .new_i        (alloc_o),
+      .new_tag_i    (alloc_tag),
+      .new_page_i   (stage_q.page),
+      .new_first_i  (stage_q.first),
+      .new_last_i   (stage_q.last),
+      .decerr_o     (),
+      .disabled_o   (),
+      .waits_o      (alloc_write_waits),
+      .deps_o       (alloc_write_deps)
+  );
 
-  // Older overlapping reads and writes. The AW is compared with every tracker
-  // in its handshake cycle, including a read or write allocated in that
-  // cycle, which is older. The staged sets then lose finished transactions
-  // and gain a read allocated while the AW waits. A read allocated in the
-  // same cycle as the write is younger and is left out.
-  logic [ ReadTrackers-1:0] accept_read_deps;
-  logic [WriteTrackers-1:0] accept_write_deps;
-  logic [ ReadTrackers-1:0] stage_read_deps_q;
-  logic [ ReadTrackers-1:0] stage_read_deps_d;
-  logic [WriteTrackers-1:0] stage_write_deps_q;
-  logic [WriteTrackers-1:0] stage_write_deps_d;
-  logic [ ReadTrackers-1:0] staged_read_deps;
-  logic [WriteTrackers-1:0] staged_write_deps;
-
-  always_comb begin
-    accept_read_deps  = '0;
-    accept_write_deps = '0;
-    for (int r = 0; r < ReadTrackers; r++) begin
-      if (rd_hazard_i[r] && !rd_done_i[r] && rd_page_i[r] == decoded.page && overlaps(
-              rd_first_i[r], rd_last_i[r], decoded.first, decoded.last
-          )) begin
-        accept_read_deps[r] = 1'b1;
-      end
-    end
-    if (rd_alloc_i && rd_alloc_page_i == decoded.page && overlaps(
-            rd_alloc_first_i, rd_alloc_last_i, decoded.first, decoded.last
-        )) begin
-      accept_read_deps[rd_alloc_tag_i] = 1'b1;
-    end
-    for (int w = 0; w < WriteTrackers; w++) begin
-      if (hazard_o[w] && !done_o[w] && fixed_q[w].page == decoded.page && overlaps(
-              fixed_q[w].first, fixed_q[w].last, decoded.first, decoded.last
-          )) begin
-        accept_write_deps[w] = 1'b1;
-      end
-    end
-    if (alloc_o && stage_q.page == decoded.page && overlaps(
-            stage_q.first, stage_q.last, decoded.first, decoded.last
-        )) begin
-      accept_write_deps[alloc_tag] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    staged_read_deps  = stage_read_deps_q & ~rd_done_i;
-    staged_write_deps = stage_write_deps_q & ~done_o;
-    alloc_read_deps   = staged_read_deps;
-    alloc_write_deps  = staged_write_deps;
-    if (alloc_decerr || alloc_disabled) begin
-      alloc_read_deps  = '0;
-      alloc_write_deps = '0;
-    end
-    if (rd_alloc_i && rd_alloc_page_i == stage_q.page && overlaps(
-            rd_alloc_first_i, rd_alloc_last_i, stage_q.first, stage_q.last
-        )) begin
-      staged_read_deps[rd_alloc_tag_i] = 1'b1;
-    end
-  end
-
-  // As for reads, the decision to look up at once ignores this cycle's
-  // finished transactions, which leave the hazard state a cycle later
-  assign alloc_waits        = (stage_read_deps_q != '0) || (stage_write_deps_q != '0);
-  assign stage_read_deps_d  = aw_taken ? accept_read_deps : (alloc ? '0 : staged_read_deps);
-  assign stage_write_deps_d = aw_taken ? accept_write_deps : (alloc ? '0 : staged_write_deps);
+  assign alloc_waits = alloc_read_waits || alloc_write_waits;
 
   // Same-ID predecessor, found in the handshake cycle and dropped from the
   // stage when its B is sent
@@ -660,19 +639,15 @@ module mtc_host_write
         entry_q[i] <= '0;
         fixed_q[i] <= '0;
       end
-      stage_valid_q      <= 1'b0;
-      stage_q            <= '0;
-      stage_read_deps_q  <= '0;
-      stage_write_deps_q <= '0;
-      stage_pred_q       <= 1'b0;
-      stage_pred_tag_q   <= '0;
+      stage_valid_q    <= 1'b0;
+      stage_q          <= '0;
+      stage_pred_q     <= 1'b0;
+      stage_pred_tag_q <= '0;
     end else begin
-      entry_q            <= entry_d;
-      stage_valid_q      <= aw_taken || (stage_valid_q && !alloc);
-      stage_read_deps_q  <= stage_read_deps_d;
-      stage_write_deps_q <= stage_write_deps_d;
-      stage_pred_q       <= stage_pred_d;
-      stage_pred_tag_q   <= stage_pred_tag_d;
+      entry_q          <= entry_d;
+      stage_valid_q    <= aw_taken || (stage_valid_q && !alloc);
+      stage_pred_q     <= stage_pred_d;
+      stage_pred_tag_q <= stage_pred_tag_d;
       if (aw_taken) stage_q <= decoded;
       for (int i = 0; i < WriteTrackers; i++) begin
         if (alloc && alloc_tag == WriteTagW'(i)) fixed_q[i] <= stage_q;

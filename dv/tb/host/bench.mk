@@ -3,7 +3,7 @@ BENCHES += host
 
 HOST_SOURCES := rtl/pkg/mtc_pkg.sv rtl/common/mtc_fifo.sv rtl/common/mtc_ram_1r1w.sv rtl/common/mtc_ram_1r1w_mask.sv \
   $(addprefix rtl/host/,mtc_host_burst.sv mtc_host_decode.sv mtc_host_step.sv mtc_host_pick.sv mtc_host_oldest.sv mtc_host_slots.sv \
-  mtc_host_lookup.sv mtc_host_read_data.sv mtc_host_read.sv mtc_host_write_data.sv \
+  mtc_host_lookup.sv mtc_host_stage.sv mtc_host_read_data.sv mtc_host_read.sv mtc_host_write_data.sv \
   mtc_host_write.sv mtc_host.sv) dv/tb/host/tb_host.sv
 
 bench-host: $(BUILD)/host/Vtb_host
