@@ -105,6 +105,22 @@ unlock of a write promotion that timed out carries a flag, and a host write
 waiting for that page (or hearing that wake-up while its retry answer is on
 its way) answers SLVERR instead of re-issuing.
 
+The host port sends a fresh lookup in the cycle its tracker is allocated, so
+a hit reaches near AR four cycles after the AR handshake. A lookup that was
+answered retry, or that waited for an older transaction to a common line, is
+replayed. The read and write trackers each offer one pending lookup, and the
+host port takes one of the two into a register and sends it from there in
+the next cycle. A replay thus costs one cycle more than a fresh lookup, and
+it goes ahead of any fresh lookup in the cycle it is shown. A fresh lookup
+that loses to a replay goes pending and is replayed in turn.
+
+A new AR or AW is compared with the other trackers in two steps. The
+handshake cycle compares pages only, because the line range depends on the
+burst size, which arrives late on the port. The staged request then compares
+its registered line range in its allocation cycle. For example, a 4-byte read
+at offset 0x7c of a page waits for an older write to line 1 of the same page,
+and not for one to line 2.
+
 Stage 0 reads the set from the four way RAMs (tag and entry) and from a
 masked 1R1W register file that holds every flag of the set: valid, dirty,
 referenced and incompressible for each way, and the three PLRU bits. A word
@@ -150,7 +166,8 @@ between a promotion and a serve. Write promotions, zero fills and background
 jobs take their frame first. The decoder
 writes every line to the new frame through the engine and forwards the lines
 a waiting read needs straight into the tracker's reserved slots, once the
-stream's CRC has checked. After every frame write has its B the engine
+stream's CRC has checked. The host port registers each forwarded line before
+it counts it and writes its slot, which adds a cycle to a far read. After every frame write has its B the engine
 commits the page NEAR, queues the far slot for freeing and unlocks. With no
 free frame a read runs as a serve job and the page stays FAR.
 

@@ -23,7 +23,7 @@ Missed targets
        the unit benches.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
-       most 599 cycles (``make test``, ``top_perf_far_latency``). No target
+       most 600 cycles (``make test``, ``top_perf_far_latency``). No target
        is set for it.
    * - Cover points
      - ``make coverage`` reaches 98.9% of the RTL's lines and 98.5% of its
@@ -212,13 +212,14 @@ Open weaknesses
        per read to one per failed line.
    * - Far-page latency margin
      - The last line of an ``LZ4_compress_default`` page returns its first
-       beat at most 408 cycles after AR with a metadata miss (median 406)
-       and 341 with a hit, against 420 (``make test``,
+       beat at most 409 cycles after AR with a metadata miss (median 407)
+       and 342 with a hit, against 420 (``make test``,
        ``top_perf_far_latency``). On the 16 densest ELF pages (520 to 725
-       sequences) the miss takes at most 409 cycles and the hit 342
+       sequences) the miss takes at most 410 cycles and the hit 343
        (``top_perf_far_latency_dense``). The slowest miss spends 66 cycles to
        the fill, 8 to the far AR, 61 to the first far beat, 272 from there to
-       the frame write of line 63 and 2 to R, so the margin is 11 cycles. The
+       the frame write of line 63 and 3 to R, so the margin is 10 cycles. One
+       of those 3 cycles is the host port's register for forwarded lines. The
        decoder needs 256 cycles at 16 bytes a cycle and took at most 270
        from the first beat to the last line, over 509 corpus pages
        (``decomp_latency``) and over the 16 densest pages
@@ -269,19 +270,22 @@ Open weaknesses
        nine for this buffer and sixteen for the two read banks. The buffer's
        own area and timing have not been read out of that run.
    * - Tracker timing
-     - The tracker works out in the handshake cycle which older writes a new
-       AR or AW waits for and which older transaction of its ID it follows,
-       and keeps both with the staged request. A read follows that
-       predecessor only until it starts its beats, because the beat builder
-       sends one burst at a time. The oldest ready read and the replayed
-       lookups are picked a cycle ahead, slot frees take effect a cycle
-       late, and the decision to look up at once reads only the registered
-       hazard sets. A transaction whose last hazard clears in its allocation
-       cycle therefore goes the replay way, about three cycles later. Every
-       register-to-register path of the host port passes, with 97 ps to
-       spare on the R beat builder (an OpenSTA run of the netlist of ``make
-       synth MTC_UNIT=mtc_host`` limited to register paths). The paths that
-       fail start at ports and are listed under failing timing paths.
+     - A new AR or AW is compared by page with every tracker of the other
+       kind in its handshake cycle, and its older transaction of the same
+       ID is found there too. Both are kept with the staged request, whose
+       registered line range is compared with the page matches in the
+       allocation cycle. A read follows its predecessor only until that one
+       starts its beats, because the beat builder sends one burst at a
+       time. The oldest ready read and the replayed lookups are picked a
+       cycle ahead, and the host port registers the replay once more before
+       it sends it. Forwarded lines are registered before they are counted
+       and written, and slot frees take effect a cycle late. A transaction
+       whose last hazard finishes in its allocation cycle looks up at once,
+       because the finished tracker drops its hazard flag in the cycle of
+       its done pulse. Before these changes every register-to-register path
+       of the host port passed, with 97 ps to spare on the R beat builder
+       (an OpenSTA run of the netlist of ``make synth MTC_UNIT=mtc_host``
+       limited to register paths), and that check has not been repeated.
    * - Metadata timing
      - ``make synth MTC_UNIT=mtc_meta`` passes every register-to-register
        path at 2,500 ps before placement, the worst with 550 ps (a stage 1
@@ -310,13 +314,8 @@ Open weaknesses
        waiting on a timed-out promotion, a demotion that gives up its far
        burst, the sweep's wait for a job slot and its tracking of locked
        demotions), the host port's registered configuration and late hazard
-       release, and the allocator's settled prefetch level.
-   * - Repeated tracker code
-     - The read and write trackers share the burst decode and the staging
-       struct, but each still has its own copy of the handshake-time DECERR
-       check and of the loop that compares a new request with every tracker
-       of the other kind (``mtc_host_read.sv`` and ``mtc_host_write.sv``).
-       These belong in one shared module and have not been moved yet.
+       release, its registered replays and forwarded lines and its staged
+       line compare, and the allocator's settled prefetch level.
    * - Allocator slot proof
      - The ``alloc`` proof (the slot rule, with the helper invariants of the
        five ``alloc_*`` proofs assumed) fails its induction step within about
