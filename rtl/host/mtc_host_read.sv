@@ -174,14 +174,23 @@ module mtc_host_read
   logic     [        LineW-1:0] fwd_write_index;
   logic     [        LineW-1:0] near_tag_slot;
 
+  // Any free tracker, apart from the search for the lowest one, because the
+  // lookup request waits on it
+  logic     [ ReadTrackers-1:0] tracker_idle;
+
+  for (genvar i = 0; i < ReadTrackers; i++) begin : g_idle
+    assign tracker_idle[i] = entry_q[i].state == RdFree;
+  end
+
   always_comb begin
     tracker_free = 1'b0;
-    alloc_tag    = '0;
+    if (tracker_idle != '0) tracker_free = 1'b1;
+  end
+
+  always_comb begin
+    alloc_tag = '0;
     for (int i = ReadTrackers - 1; i >= 0; i--) begin
-      if (entry_q[i].state == RdFree) begin
-        tracker_free = 1'b1;
-        alloc_tag    = ReadTagW'(i);
-      end
+      if (tracker_idle[i]) alloc_tag = ReadTagW'(i);
     end
   end
 

@@ -69,9 +69,11 @@ module mtc_host_stage
   logic [N-1:0] stage_pages_q;
   logic [N-1:0] stage_pages_d;
   logic [N-1:0] staged_pages;
+  logic [N-1:0] line_deps;
   logic [N-1:0] staged_deps;
   logic         new_page_match;
   logic         new_overlaps;
+  logic         new_waits;
 
   always_comb begin
     accept_pages = hazard_i & ~done_i;
@@ -94,19 +96,26 @@ module mtc_host_stage
   // Line compare. A tracker whose done pulse comes in this cycle has already
   // dropped its hazard flag, so it no longer holds the stage back.
   always_comb begin
-    staged_deps = '0;
+    line_deps = '0;
     for (int t = 0; t < N; t++) begin
       if (stage_pages_q[t] && hazard_i[t] && !done_i[t] && overlaps(
               first_set_i[t], last_set_i[t], stage_first_i, stage_last_i
           )) begin
-        staged_deps[t] = 1'b1;
+        line_deps[t] = 1'b1;
       end
     end
-    if (NewIsOlder && new_i && new_page_match && new_overlaps) staged_deps[new_tag_i] = 1'b1;
   end
 
-  assign waits_o = staged_deps != '0;
-  assign deps_o  = (decerr_q || disabled_q) ? '0 : staged_deps;
+  // The new tracker's tag comes out of a free-tracker search, so it is kept
+  // out of the wait decision, which feeds the lookup request
+  assign new_waits = NewIsOlder && new_i && new_page_match && new_overlaps;
+  assign waits_o   = (line_deps != '0) || new_waits;
+
+  always_comb begin
+    staged_deps = line_deps;
+    if (new_waits) staged_deps[new_tag_i] = 1'b1;
+  end
+  assign deps_o = (decerr_q || disabled_q) ? '0 : staged_deps;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage_pages_q <= '0;

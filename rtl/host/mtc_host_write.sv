@@ -150,14 +150,23 @@ module mtc_host_write
   logic                     release_valid;
   logic [    WriteTagW-1:0] release_tag;
 
+  // Any free tracker, apart from the search for the lowest one, because the
+  // lookup request waits on it
+  logic [WriteTrackers-1:0] tracker_idle;
+
+  for (genvar i = 0; i < WriteTrackers; i++) begin : g_idle
+    assign tracker_idle[i] = entry_q[i].state == WrFree;
+  end
+
   always_comb begin
     tracker_free = 1'b0;
-    alloc_tag    = '0;
+    if (tracker_idle != '0) tracker_free = 1'b1;
+  end
+
+  always_comb begin
+    alloc_tag = '0;
     for (int i = WriteTrackers - 1; i >= 0; i--) begin
-      if (entry_q[i].state == WrFree) begin
-        tracker_free = 1'b1;
-        alloc_tag    = WriteTagW'(i);
-      end
+      if (tracker_idle[i]) alloc_tag = WriteTagW'(i);
     end
   end
 
