@@ -167,9 +167,10 @@ jobs take their frame first. The decoder
 writes every line to the new frame through the engine and forwards the lines
 a waiting read needs straight into the tracker's reserved slots, once the
 stream's CRC has checked. The host port registers each forwarded line before
-it counts it and writes its slot, which adds a cycle to a far read. After every frame write has its B the engine
-commits the page NEAR, queues the far slot for freeing and unlocks. With no
-free frame a read runs as a serve job and the page stays FAR.
+it counts it and writes its slot, which adds a cycle to a far read. After
+every frame write has its B the engine commits the page NEAR, queues the
+far slot for freeing and unlocks. With no free frame a read runs as a serve
+job and the page stays FAR.
 
 A demand job that finds both stream buffers taken, or that holds one behind
 another decode, takes a buffer from a background promotion. When the decoder

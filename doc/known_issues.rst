@@ -77,16 +77,22 @@ metadata unit meets timing.
        load off the synchronizer chain.
    * - ``mtc_top``, ``u_host/u_write/entry_q`` to the address pins of the
        metadata way RAMs, -142.3 ps
-     - A write tracker's page goes through the replay pick, the host's
+     - A write tracker's page went through the replay pick, the host's
        request mux and the stage 0 pick of the metadata unit to the way RAM
-       address in one cycle. Registering the replayed request in the host
-       port, or the set index in stage 0, would take it out, at a cycle on
-       replays or on every lookup.
+       address in one cycle. The replayed request is now registered in the
+       host port, at a cycle on replays only, while a fresh lookup still
+       reaches the way RAMs in its allocation cycle. In ``make synth
+       MTC_UNIT=mtc_host SYNTH_HIERARCHICAL=1`` the worst path to the
+       metadata request has +187.9 ps against the port's 40% output delay.
+       The whole block has not been synthesized again.
    * - ``mtc_top``, ``host_arsize_i`` to ``u_host/u_read/stage_deps_q``,
        -34.7 ps
-     - The AR size sets the byte range that the hazard compare against
-       every write tracker uses in the handshake cycle, behind the port's
-       40% input delay.
+     - The AR size set the byte range that the hazard compare against
+       every write tracker used in the handshake cycle, behind the port's
+       40% input delay. The handshake cycle now compares pages only, and
+       the line ranges are compared from the staged request. In the same
+       unit run the worst path from ``ar_i`` has +238.2 ps. The whole block
+       has not been synthesized again.
    * - ``mtc_comp``, ``flush_i`` to the match finder's page buffer read
        addresses and enable and to ``u_match.source_q``, -68 to -6 ps
      - The flush port carries 40% of the period as input delay, and the
@@ -113,18 +119,6 @@ metadata unit meets timing.
        wires to pins spread over a 186 um die. The timing repair cannot fix
        it. A register stage on the request side, or a grant registered one
        cycle ahead, is needed in the RTL.
-   * - ``mtc_host``, ``fwd_i`` to the read tracker state, -239 ps, to
-       ``u_read.done_o``, -135 ps, and to the slot flags of ``u_read.u_data``
-       (``poisoned_q``, ``filled_o``, ``forwarded_q``), -97 to -92 ps
-     - The tag of a forwarded line selects the first line, line count and
-       slot base of one of 64 read trackers, and the range check, the count
-       compare and the slot decode follow in the same cycle, behind the 40%
-       input delay of a unit port. Registering the forwarded line before it
-       is counted and written would take these paths out. The figures are
-       from ``make synth MTC_UNIT=mtc_host SYNTH_HIERARCHICAL=1``. In the
-       run before the read tracker ages were registered, the path to the
-       tracker state had +93 ps and the slot flags -142 ps, so the mapping
-       of this cone varies from run to run.
 
 Open weaknesses
 ---------------
@@ -282,10 +276,12 @@ Open weaknesses
        and written, and slot frees take effect a cycle late. A transaction
        whose last hazard finishes in its allocation cycle looks up at once,
        because the finished tracker drops its hazard flag in the cycle of
-       its done pulse. Before these changes every register-to-register path
-       of the host port passed, with 97 ps to spare on the R beat builder
-       (an OpenSTA run of the netlist of ``make synth MTC_UNIT=mtc_host``
-       limited to register paths), and that check has not been repeated.
+       its done pulse. ``make synth MTC_UNIT=mtc_host SYNTH_HIERARCHICAL=1``
+       now meets 2,500 ps with no failing endpoint. Its worst path, with
+       +69.9 ps, goes from the read tracker state to the R beat builder. The
+       paths from ``fwd_i``, which failed by up to 239 ps before the
+       forwarded line was registered, are no longer among the 2,000 worst
+       endpoints, the last of which has +936.5 ps.
    * - Metadata timing
      - ``make synth MTC_UNIT=mtc_meta`` passes every register-to-register
        path at 2,500 ps before placement, the worst with 550 ps (a stage 1

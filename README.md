@@ -158,7 +158,9 @@ drives the early reset of the host port, an unbuffered net until placement,
 and its load sits on the data path into the second stage. The other two are
 real. A host write tracker's page reaches the metadata cache's way RAM
 addresses through the stage 0 pick (-142.3 ps), and the AR size port reaches
-the read tracker's staged hazard set (-34.7 ps). Within the block every other
+the read tracker's staged hazard set (-34.7 ps). The host RTL has since been
+changed to take both out (a registered replay and a staged line compare),
+and the whole block has not been synthesized again. Within the block every other
 unit meets 2,500 ps, with its worst endpoint at +71.3 ps in `mtc_decomp`,
 +162.0 ps in `mtc_alloc`, +340.9 ps in `mtc_ctrl`, +486.5 ps in
 `mtc_migrate`, +516.4 ps in `mtc_comp` and +1,106.2 ps in `mtc_near_arb`
@@ -173,7 +175,7 @@ failing port paths below do not fail in the block.
 | `mtc_comp` | 124,701 | 32,117 | 64 `fakeregfile_128x64` | -67.7 | 45 | 745 s |
 | `mtc_alloc` | 102,136 | 12,957 | none | +6.5 | 0 | 413 s |
 | `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
-| `mtc_host` | 225,570 | 35,234 | 25 `fakeregfile_64x64` | -239 | 829 | 1,046 s |
+| `mtc_host` | 230,079 | 35,639 | 25 `fakeregfile_64x64` | +69.9 | 0 | 1,075 s |
 | `mtc_meta` | 65,980 | 63,549 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -43.6 | 3 | 598 s |
 
 The unit rows are from `make synth MTC_UNIT=...`. Those of `mtc_alloc` and
