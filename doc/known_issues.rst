@@ -23,7 +23,7 @@ Missed targets
        the unit benches.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
-       most 599 cycles (``make test``, ``top_perf_far_latency``). No target
+       most 600 cycles (``make test``, ``top_perf_far_latency``). No target
        is set for it.
    * - Cover points
      - ``make coverage`` reaches 98.9% of the RTL's lines and 98.5% of its
@@ -101,28 +101,22 @@ metadata unit meets timing.
        is from the earlier RTL.
    * - ``mtc_top``, ``u_host/u_write/entry_q`` to the address pins of the
        metadata way RAMs, -142.3 ps
-     - A write tracker's page goes through the replay pick, the host's
+     - A write tracker's page went through the replay pick, the host's
        request mux and the stage 0 pick of the metadata unit to the way RAM
-       address in one cycle. Registering the replayed request in the host
-       port, or the set index in stage 0, would take it out, at a cycle on
-       replays or on every lookup.
+       address in one cycle. The replayed request is now registered in the
+       host port, at a cycle on replays only, while a fresh lookup still
+       reaches the way RAMs in its allocation cycle. In ``make synth
+       MTC_UNIT=mtc_host SYNTH_HIERARCHICAL=1`` the worst path to the
+       metadata request has +187.9 ps against the port's 40% output delay.
+       The whole block has not been synthesized again.
    * - ``mtc_top``, ``host_arsize_i`` to ``u_host/u_read/stage_deps_q``,
        -34.7 ps
-     - The AR size sets the byte range that the hazard compare against
-       every write tracker uses in the handshake cycle, behind the port's
-       40% input delay.
-   * - ``mtc_host``, ``fwd_i`` to the read tracker state, -239 ps, to
-       ``u_read.done_o``, -135 ps, and to the slot flags of ``u_read.u_data``
-       (``poisoned_q``, ``filled_o``, ``forwarded_q``), -97 to -92 ps
-     - The tag of a forwarded line selects the first line, line count and
-       slot base of one of 64 read trackers, and the range check, the count
-       compare and the slot decode follow in the same cycle, behind the 40%
-       input delay of a unit port. Registering the forwarded line before it
-       is counted and written would take these paths out. The figures are
-       from ``make synth MTC_UNIT=mtc_host SYNTH_HIERARCHICAL=1``. In the
-       run before the read tracker ages were registered, the path to the
-       tracker state had +93 ps and the slot flags -142 ps, so the mapping
-       of this cone varies from run to run.
+     - The AR size set the byte range that the hazard compare against
+       every write tracker used in the handshake cycle, behind the port's
+       40% input delay. The handshake cycle now compares pages only, and
+       the line ranges are compared from the staged request. In the same
+       unit run the worst path from ``ar_i`` has +238.2 ps. The whole block
+       has not been synthesized again.
 
 Open weaknesses
 ---------------
@@ -221,14 +215,16 @@ Open weaknesses
    * - Far-page latency margin
      - The last line of an ``LZ4_compress_default`` page returns its first
        beat at most 409 cycles after AR with a metadata miss (median 407)
-       and 341 with a hit, against 420 (``make test``,
+       and 342 with a hit, against 420 (``make test``,
        ``top_perf_far_latency``). On the 16 densest ELF pages (520 to 725
-       sequences) the miss takes at most 410 cycles and the hit 342
-       (``top_perf_far_latency_dense``). The slowest miss spends 67 cycles to
-       the fill, 8 to the far AR, 61 to the first far beat, 273 from there to
-       the frame write of line 63 and 1 to R, so the margin is 10 cycles. The
-       fill read waits one cycle for the near-port arbiter's registered grant.
-       The decoder needs 256 cycles at 16 bytes a cycle and took at most 270
+       sequences) the miss takes at most 410 cycles and the hit 343
+       (``top_perf_far_latency_dense``). The slowest miss spends 66 cycles to
+       the fill, 8 to the far AR, 61 to the first far beat, 272 from there to
+       the frame write of line 63 and 3 to R, so the margin is 10 cycles. One
+       of those 3 cycles is the host port's register for forwarded lines, and
+       the fill read waits one cycle for the near-port arbiter's registered
+       grant. The
+       decoder needs 256 cycles at 16 bytes a cycle and took at most 270
        from the first beat to the last line, over 509 corpus pages
        (``decomp_latency``) and over the 16 densest pages
        (``decomp_latency_dense``). The corpus is read from the files of the
@@ -278,19 +274,24 @@ Open weaknesses
        nine for this buffer and sixteen for the two read banks. The buffer's
        own area and timing have not been read out of that run.
    * - Tracker timing
-     - The tracker works out in the handshake cycle which older writes a new
-       AR or AW waits for and which older transaction of its ID it follows,
-       and keeps both with the staged request. A read follows that
-       predecessor only until it starts its beats, because the beat builder
-       sends one burst at a time. The oldest ready read and the replayed
-       lookups are picked a cycle ahead, slot frees take effect a cycle
-       late, and the decision to look up at once reads only the registered
-       hazard sets. A transaction whose last hazard clears in its allocation
-       cycle therefore goes the replay way, about three cycles later. Every
-       register-to-register path of the host port passes, with 97 ps to
-       spare on the R beat builder (an OpenSTA run of the netlist of ``make
-       synth MTC_UNIT=mtc_host`` limited to register paths). The paths that
-       fail start at ports and are listed under failing timing paths.
+     - A new AR or AW is compared by page with every tracker of the other
+       kind in its handshake cycle, and its older transaction of the same
+       ID is found there too. Both are kept with the staged request, whose
+       registered line range is compared with the page matches in the
+       allocation cycle. A read follows its predecessor only until that one
+       starts its beats, because the beat builder sends one burst at a
+       time. The oldest ready read and the replayed lookups are picked a
+       cycle ahead, and the host port registers the replay once more before
+       it sends it. Forwarded lines are registered before they are counted
+       and written, and slot frees take effect a cycle late. A transaction
+       whose last hazard finishes in its allocation cycle looks up at once,
+       because the finished tracker drops its hazard flag in the cycle of
+       its done pulse. ``make synth MTC_UNIT=mtc_host SYNTH_HIERARCHICAL=1``
+       now meets 2,500 ps with no failing endpoint. Its worst path, with
+       +69.9 ps, goes from the read tracker state to the R beat builder. The
+       paths from ``fwd_i``, which failed by up to 239 ps before the
+       forwarded line was registered, are no longer among the 2,000 worst
+       endpoints, the last of which has +936.5 ps.
    * - Metadata timing
      - ``make synth MTC_UNIT=mtc_meta`` passes every path at 2,500 ps
        before placement, the worst with 141.5 ps to spare (``host_req_i``
@@ -319,13 +320,9 @@ Open weaknesses
        host port's registered configuration and late hazard release, and the
        settled prefetch level. They found one fault, in the planned reset order
        (R6-7), which is fixed by the save guard. The review did not test the cycle in which a ``CTRL`` write
-       reaches the host port, because the specification does not give it.
-   * - Repeated tracker code
-     - The read and write trackers share the burst decode and the staging
-       struct, but each still has its own copy of the handshake-time DECERR
-       check and of the loop that compares a new request with every tracker
-       of the other kind (``mtc_host_read.sv`` and ``mtc_host_write.sv``).
-       These belong in one shared module and have not been moved yet.
+       reaches the host port, because the specification does not give it. The
+       host port's registered replays and forwarded lines and its staged line
+       compare came later and have not been reviewed.
    * - Allocator slot proof
      - The ``alloc`` proof (the slot rule, with the helper invariants of the
        five ``alloc_*`` proofs assumed) fails its induction step within about

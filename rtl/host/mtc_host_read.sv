@@ -59,6 +59,8 @@ module mtc_host_read
     output logic       [   LineW-1:0] pending_first_o,
     output logic       [   LineW-1:0] pending_last_o,
     input  logic                      issue_i,
+    input  logic                      queued_i,
+    input  logic       [ReadTagW-1:0] queued_tag_i,
     input  logic       [ReadTagW-1:0] issue_tag_i,
     input  meta_rsp_t                 meta_rsp_i,
     input  meta_wake_t                meta_wake_i,
@@ -172,20 +174,23 @@ module mtc_host_read
   logic     [        LineW-1:0] fwd_write_index;
   logic     [        LineW-1:0] near_tag_slot;
 
-  function automatic logic overlaps(input logic [LineW-1:0] a_first, input logic [LineW-1:0] a_last,
-                                    input logic [LineW-1:0] b_first,
-                                    input logic [LineW-1:0] b_last);
-    return !(a_last < b_first || b_last < a_first);
-  endfunction
+  // Any free tracker, apart from the search for the lowest one, because the
+  // lookup request waits on it
+  logic     [ ReadTrackers-1:0] tracker_idle;
+
+  for (genvar i = 0; i < ReadTrackers; i++) begin : g_idle
+    assign tracker_idle[i] = entry_q[i].state == RdFree;
+  end
 
   always_comb begin
     tracker_free = 1'b0;
-    alloc_tag    = '0;
+    if (tracker_idle != '0) tracker_free = 1'b1;
+  end
+
+  always_comb begin
+    alloc_tag = '0;
     for (int i = ReadTrackers - 1; i >= 0; i--) begin
-      if (entry_q[i].state == RdFree) begin
-        tracker_free = 1'b1;
-        alloc_tag    = ReadTagW'(i);
-      end
+      if (tracker_idle[i]) alloc_tag = ReadTagW'(i);
     end
   end
 
@@ -194,69 +199,36 @@ module mtc_host_read
   assign ar_ready_o = active_i && (!stage_valid_q || alloc);
   assign ar_taken = ar_valid_i && ar_ready_o;
 
-  // The page count and enable are checked at the handshake, so the
-  // allocation cycle only reads two flops. A disabled block answers SLVERR
-  // even outside the page count.
-  logic stage_decerr_q;
-  logic stage_disabled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_decerr_q   <= 1'b0;
-      stage_disabled_q <= 1'b0;
-    end else if (ar_taken) begin
-      stage_decerr_q   <= cfg_i.enable && ({1'b0, decoded.page} >= cfg_i.page_count);
-      stage_disabled_q <= !cfg_i.enable;
-    end
-  end
-
-  assign alloc_decerr   = stage_decerr_q;
-  assign alloc_disabled = stage_disabled_q;
-
-  // Older overlapping writes. The AR is compared with every write tracker in
-  // its handshake cycle, and the staged set is kept up to date from then on,
-  // so the allocation cycle only compares the one write allocated with it.
-  // Writes allocated while the AR waits are older, because the stages
-  // allocate in handshake order.
-  logic [WriteTrackers-1:0] accept_deps;
-  logic [WriteTrackers-1:0] stage_deps_q;
-  logic [WriteTrackers-1:0] stage_deps_d;
-  logic [WriteTrackers-1:0] staged_deps;
-  logic [WriteTrackers-1:0] alloc_write;
-
-  always_comb begin
-    accept_deps = '0;
-    for (int w = 0; w < WriteTrackers; w++) begin
-      if (wr_hazard_i[w] && !wr_done_i[w] && wr_page_i[w] == decoded.page && overlaps(
-              wr_first_i[w], wr_last_i[w], decoded.first, decoded.last
-          )) begin
-        accept_deps[w] = 1'b1;
-      end
-    end
-    if (wr_alloc_i && wr_alloc_page_i == decoded.page && overlaps(
-            wr_alloc_first_i, wr_alloc_last_i, decoded.first, decoded.last
-        )) begin
-      accept_deps[wr_alloc_tag_i] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    alloc_write = '0;
-    if (wr_alloc_i && wr_alloc_page_i == stage_q.page && overlaps(
-            wr_alloc_first_i, wr_alloc_last_i, stage_q.first, stage_q.last
-        )) begin
-      alloc_write[wr_alloc_tag_i] = 1'b1;
-    end
-    staged_deps = (stage_deps_q & ~wr_done_i) | alloc_write;
-    alloc_deps  = (alloc_decerr || alloc_disabled) ? '0 : staged_deps;
-  end
-
-  // The decision to look up at once does not wait for this cycle's finished
-  // writes, to keep the metadata answer out of the lookup request path. A
-  // read held back by a write that finishes now leaves the hazard state in
-  // the next cycle.
-  assign alloc_waits  = (stage_deps_q | alloc_write) != '0;
-  assign stage_deps_d = ar_taken ? accept_deps : (alloc ? '0 : staged_deps);
+  // Page count, enable and older overlapping writes. Writes allocated while
+  // the AR waits are older, because the stages allocate in handshake order.
+  mtc_host_stage #(
+      .N         (WriteTrackers),
+      .NewIsOlder(1'b1)
+  ) u_stage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .taken_i      (ar_taken),
+      .page_i       (decoded.page),
+      .alloc_i      (alloc),
+      .stage_page_i (stage_q.page),
+      .stage_first_i(stage_q.first),
+      .stage_last_i (stage_q.last),
+      .hazard_i     (wr_hazard_i),
+      .page_set_i   (wr_page_i),
+      .first_set_i  (wr_first_i),
+      .last_set_i   (wr_last_i),
+      .done_i       (wr_done_i),
+      .new_i        (wr_alloc_i),
+      .new_tag_i    (wr_alloc_tag_i),
+      .new_page_i   (wr_alloc_page_i),
+      .new_first_i  (wr_alloc_first_i),
+      .new_last_i   (wr_alloc_last_i),
+      .decerr_o     (alloc_decerr),
+      .disabled_o   (alloc_disabled),
+      .waits_o      (alloc_waits),
+      .deps_o       (alloc_deps)
+  );
 
   // Same-ID predecessor. A read waits for the youngest older read of its ID
   // only until that one starts its beats, because the beat builder sends one
@@ -350,6 +322,16 @@ module mtc_host_read
     );
   end
 
+  // Forwarded lines are registered before they are counted and written. The
+  // tag picks one of the trackers' line ranges and slot bases, and that mux
+  // with the checks behind it does not fit after a port's input delay.
+  fwd_line_t fwd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) fwd_q <= '0;
+    else fwd_q <= fwd_i;
+  end
+
   // Shared events, decoded once
   logic [ReadTagW-1:0] near_tag;
   logic [ReadTagW-1:0] fwd_tag;
@@ -357,16 +339,16 @@ module mtc_host_read
   logic                fwd_in_range;
 
   assign near_tag = near_r_i.id[ReadTagW-1:0];
-  assign fwd_tag = fwd_i.tag;
+  assign fwd_tag = fwd_q.tag;
   assign near_tag_slot = entry_q[near_tag].near_slot;
   assign near_error = near_r_i.resp[1];
-  assign fwd_in_range = fwd_i.line >= fixed_q[fwd_tag].txn.first &&
-                        fwd_i.line <= fixed_q[fwd_tag].txn.last;
+  assign fwd_in_range = fwd_q.line >= fixed_q[fwd_tag].txn.first &&
+                        fwd_q.line <= fixed_q[fwd_tag].txn.last;
   assign slot_write = near_r_valid_i && entry_q[near_tag].state == RdNear;
   assign slot_write_index = near_tag_slot;
   assign slot_write_poison = near_error;
-  assign fwd_write = fwd_i.valid && entry_q[fwd_tag].state == RdJob && fwd_in_range;
-  assign fwd_write_index = fixed_q[fwd_tag].base + (fwd_i.line - fixed_q[fwd_tag].txn.first);
+  assign fwd_write = fwd_q.valid && entry_q[fwd_tag].state == RdJob && fwd_in_range;
+  assign fwd_write_index = fixed_q[fwd_tag].base + (fwd_q.line - fixed_q[fwd_tag].txn.first);
   assign err_o = near_r_valid_i && near_error && !entry_q[near_tag].err_sent;
   assign err_page_o = fixed_q[near_tag].txn.page;
 
@@ -500,13 +482,11 @@ module mtc_host_read
       end
       stage_valid_q    <= 1'b0;
       stage_q          <= '0;
-      stage_deps_q     <= '0;
       stage_pred_q     <= 1'b0;
       stage_pred_tag_q <= '0;
     end else begin
       entry_q          <= entry_d;
       stage_valid_q    <= ar_taken || (stage_valid_q && !alloc);
-      stage_deps_q     <= stage_deps_d;
       stage_pred_q     <= stage_pred_d;
       stage_pred_tag_q <= stage_pred_tag_d;
       if (ar_taken) stage_q <= decoded;
@@ -622,8 +602,8 @@ module mtc_host_read
       .near_poison_i    (slot_write_poison),
       .fwd_write_i      (fwd_write),
       .fwd_index_i      (fwd_write_index),
-      .fwd_data_i       (fwd_i.data),
-      .fwd_poison_i     (fwd_i.poison),
+      .fwd_data_i       (fwd_q.data),
+      .fwd_poison_i     (fwd_q.poison),
       .filled_o         (slot_filled)
   );
 
@@ -685,7 +665,8 @@ module mtc_host_read
 
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_replay
     assign replay_request[i] = lookup_pending[i] &&
-                               !(pending_valid_q && pending_tag_q == ReadTagW'(i));
+                               !(pending_valid_q && pending_tag_q == ReadTagW'(i)) &&
+                               !(queued_i && queued_tag_i == ReadTagW'(i));
   end
 
   mtc_host_oldest #(
@@ -708,11 +689,12 @@ module mtc_host_read
     end
   end
 
-  assign pending_valid_o = pending_valid_q && lookup_pending[pending_tag_q];
-  assign pending_tag_o   = pending_tag_q;
-  assign pending_page_o  = fixed_q[pending_tag_q].txn.page;
+  assign pending_valid_o = pending_valid_q && lookup_pending[pending_tag_q] &&
+                           !(queued_i && queued_tag_i == pending_tag_q);
+  assign pending_tag_o = pending_tag_q;
+  assign pending_page_o = fixed_q[pending_tag_q].txn.page;
   assign pending_first_o = fixed_q[pending_tag_q].txn.first;
-  assign pending_last_o  = fixed_q[pending_tag_q].txn.last;
+  assign pending_last_o = fixed_q[pending_tag_q].txn.last;
 
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_export
     assign released[i] = release_valid && release_tag == ReadTagW'(i);
@@ -750,7 +732,7 @@ module mtc_host_read
   `MTC_ASSERT(NearQueueNeverFull, !(near_queue_push && near_queue_full), clk_i, rst_ni)
   `MTC_ASSERT(NearBeatOwned, near_r_valid_i |-> entry_q[near_r_i.id[ReadTagW-1:0]].state == RdNear,
               clk_i, rst_ni)
-  `MTC_ASSERT(ForwardOwned, fwd_i.valid |-> fwd_write, clk_i, rst_ni)
+  `MTC_ASSERT(ForwardOwned, fwd_q.valid |-> fwd_write, clk_i, rst_ni)
   `MTC_ASSERT(ForwardSlotEmpty, fwd_write |-> !slot_filled[fwd_write_index], clk_i, rst_ni)
   `MTC_ASSERT(NearSlotEmpty, slot_write |-> !slot_filled[slot_write_index], clk_i, rst_ni)
   `MTC_ASSERT(AnswerWhileLooking, ((lookup_ok | lookup_job | lookup_fail) & ~looking) == '0, clk_i,
