@@ -287,9 +287,22 @@ module fv_alloc
   end
 
 `ifndef FV_ALLOC_GROUP
+  // Parts of the holder invariant below, each set when it is broken. The
+  // slot rule itself falls in the part of holders outside the prefetch.
+  localparam int unsigned PartPrefetchTwice = 0;
+  localparam int unsigned PartPrefetchShared = 1;
+  localparam int unsigned PartOthersShared = 2;
+  localparam int unsigned PartBitClear = 3;
+  localparam int unsigned SlotParts = 4;
+`ifdef FV_ALLOC_SLOT_PART
+  localparam int unsigned SlotPart = `FV_ALLOC_SLOT_PART;
+`else
+  localparam int unsigned SlotPart = SlotParts;
+`endif
+
   // A slot is handed out at most once until its holder frees it
   always_comb begin
-    if (rst_ni) assert (!(handout && held_q));
+    if (rst_ni && SlotPart inside {PartOthersShared, SlotParts}) assert (!(handout && held_q));
   end
 `endif
 
@@ -556,10 +569,21 @@ module fv_alloc
   logic                     own_stage;
   logic [1:0]               own_intake;
   logic [4:0]               own_divide;
-  localparam int unsigned Holders = PrefetchDepth + Ops + 10;
+
+  // One bit per place that can hold the slot. A vector shorter than the
+  // concatenation below silently drops the top prefetch entry, so the width
+  // is checked at elaboration.
+  localparam int unsigned Holders = PrefetchDepth + 3 + Ops + 1 + 2 + 5;
 
   logic [Holders-1:0]       owners;
   logic                     shared;
+
+  logic [SlotParts-1:0] slot_parts;
+
+  if ($bits(owners) != $bits({own_prefetch, own_answer, handout, held_q, own_op, own_stage,
+                              own_intake, own_divide})) begin : g_owners_width
+    $error("owners does not cover every holder of the watched slot");
+  end
 
   always_comb begin
     for (int entry = 0; entry < PrefetchDepth; entry++) begin
@@ -599,18 +623,33 @@ module fv_alloc
 
     // Pairs rather than a count, because a solver takes pairwise exclusions
     // far more easily than an adder tree
-    shared = 1'b0;
+    slot_parts = '0;
     for (int first = 0; first < Holders; first++) begin
       for (int second = first + 1; second < Holders; second++) begin
-        if (owners[first] && owners[second]) shared = 1'b1;
+        if (owners[first] && owners[second]) begin
+          if (first >= Holders - PrefetchDepth) slot_parts[PartPrefetchTwice] = 1'b1;
+          else if (second >= Holders - PrefetchDepth) slot_parts[PartPrefetchShared] = 1'b1;
+          else slot_parts[PartOthersShared] = 1'b1;
+        end
       end
     end
+    slot_parts[PartBitClear] = owners != '0 && !future_bit;
+    if (!rst_ni) slot_parts = '0;
+    shared = slot_parts[PartPrefetchTwice] || slot_parts[PartPrefetchShared]
+          || slot_parts[PartOthersShared];
   end
 
+  // Each part can be proved in a run of its own. The other parts are then
+  // assumed one cycle late, as they held in the step before, so no run leans
+  // on a fact in the same cycle that another run proves from it.
+  logic [SlotParts-1:0] slot_parts_q = '0;
+
+  always_ff @(posedge clk_i) slot_parts_q <= slot_parts;
+
   always_comb begin
-    if (rst_ni) begin
-      assert (!shared);
-      if (owners != '0) assert (future_bit);
+    for (int part = 0; part < SlotParts; part++) begin
+      if (part == SlotPart || SlotPart == SlotParts) assert (!slot_parts[part]);
+      else assume (!slot_parts_q[part]);
     end
   end
 `endif
