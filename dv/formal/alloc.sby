@@ -4,7 +4,6 @@ divide
 ops
 prefetch
 bit
-prove
 slot_prefetch
 slot_mixed
 slot_others
@@ -23,7 +22,6 @@ divide: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_DIVIDE -I common mtc_pkg.s
 ops: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_OPS -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
 prefetch: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_PREFETCH -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
 bit: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_BIT -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
-prove: read_slang -D SYNTHESIS -D FORMAL -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
 slot_prefetch: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_SLOT_PART=0 -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
 slot_mixed: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_SLOT_PART=1 -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc
 slot_others: read_slang -D SYNTHESIS -D FORMAL -D FV_ALLOC_SLOT_PART=2 -I common mtc_pkg.sv mtc_fifo.sv mtc_alloc_layout.sv mtc_alloc_divide.sv mtc_alloc_refill.sv mtc_alloc_bitmap.sv mtc_alloc_port.sv mtc_alloc_errors.sv mtc_alloc.sv fv_alloc.sv --top fv_alloc

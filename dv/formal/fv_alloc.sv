@@ -2,9 +2,10 @@
 
 // The helper invariants come in five groups, each proved on its own with
 // only the groups before it assumed (layout, then divider and operations,
-// then prefetch, then the watched bit in flight). The slot rule is then
-// proved with all five assumed. This keeps every solver query small, and no
-// proof leans on a group that leans on it.
+// then prefetch, then the watched bit in flight). The slot rule and the
+// invariant on the slot's holders are then proved with all five assumed, in
+// four runs selected by FV_ALLOC_SLOT_PART. This keeps every solver query
+// small, and no proof leans on a fact of the same cycle that leans on it.
 `ifdef FV_ALLOC_LAYOUT
 `define FV_ALLOC_GROUP
 `define FV_LAYOUT assert
