@@ -20,7 +20,9 @@ Missed targets
        machine that was also running a synthesis, against the half hour CI
        aims at. Most of it is the two builds of the top-level bench (plain
        and with coverage), the top-level tests and the 30 mutant builds of
-       the unit benches.
+       the unit benches. The four allocator slot proofs, added since, took 47
+       minutes together when run one at a time, and ``make formal`` spreads
+       them over two jobs.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 599 cycles (``make test``, ``top_perf_far_latency``). No target
@@ -50,8 +52,9 @@ Failing tests
 -------------
 
 No test of ``dv/tests.list`` is marked known. One proof of
-``dv/formal/proofs.list`` is, the allocator's slot rule (see the allocator
-slot proof under open weaknesses).
+``dv/formal/proofs.list`` is, ``alloc_slot_mixed``, which passes when run
+alone but takes longer than the proof time-out of ``make formal`` (see the
+allocator slot proof run time under open weaknesses).
 
 Failing timing paths
 --------------------
@@ -317,24 +320,19 @@ Open weaknesses
        check and of the loop that compares a new request with every tracker
        of the other kind (``mtc_host_read.sv`` and ``mtc_host_write.sv``).
        These belong in one shared module and have not been moved yet.
-   * - Allocator slot proof
-     - The ``alloc`` proof (the slot rule, with the helper invariants of the
-       five ``alloc_*`` proofs assumed) fails its induction step within about
-       a minute, so it is marked ``known``. In the counterexample the design
-       pops the watched slot from entry 31 of its class's prefetch for a
-       request or a drain, while the harness, which reads the same array
-       through a hierarchical reference, sees that entry empty or holding
-       another slot, so it does not count the slot as held there. Reading
-       the entries with constant indices or as a whole class slice gave the
-       same result, while a check outside the suite that the harness reads
-       the slot at the read pointer as the design does passed. The
-       cause has not been found. The prefetch invariants of ``alloc_prefetch`` read the
-       array the same way, so that proof may not check entry 31 as intended.
-       Until the harness reads the prefetch the way the design does, the rule
-       rests on simulation (``NoSecondHandOut``). The other four helper
-       proofs do not read the prefetch array.
+   * - Allocator slot proof run time
+     - The slot rule and the invariant on the watched slot's holders are
+       proved unbounded by k-induction over 1 step with smtbmc bitwuzla, in
+       four runs. Run alone on a loaded machine, ``alloc`` took 810 s,
+       ``alloc_slot_prefetch`` 248 s, ``alloc_slot_bit`` 489 s and
+       ``alloc_slot_mixed`` 1,294 s. The last is beyond the 900 s time-out of
+       ``make formal``, so it is marked ``known`` and CI reports it as
+       failing. ``alloc`` is close to the limit as well. Splitting the mixed
+       part further, by the holders it pairs with a prefetch entry, has not
+       been tried. Proved in a single run, the step had not finished after
+       10 minutes with bitwuzla or yices.
    * - Allocator proof contract
-     - The ``alloc`` proof gives slots only to the watched class, so it does
+     - The slot proof gives slots only to the watched class, so it does
        not show that the bitmaps of two classes never share a line. It also
        assumes that ring and save-area writes never land in the bitmap.
        A restore loads the ring pointers unchecked, and software must give a

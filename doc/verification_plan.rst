@@ -325,8 +325,8 @@ A failed, undecided or timed-out proof fails the target, except one marked
        bitmap
      - full size, one watched slot, only its class given slots
      - smtbmc bitwuzla, k-induction over 1 step, with the helper invariants
-       of the five ``alloc_*`` proofs below assumed
-     - not proved (``known``, the induction step fails)
+       of the five ``alloc_*`` proofs below assumed, in four runs
+     - unbounded
 
 The last ``make formal`` run, on a machine shared with other builds:
 
@@ -374,8 +374,20 @@ The last ``make formal`` run, on a machine shared with other builds:
      - pass
      - 71
    * - ``alloc``
-     - fails the induction step (``known``)
-     - 51
+     - pass (run alone)
+     - 810
+   * - ``alloc_slot_prefetch``
+     - pass (run alone)
+     - 248
+   * - ``alloc_slot_mixed``
+     - pass (run alone), beyond the 900 s time-out (``known``)
+     - 1,294
+   * - ``alloc_slot_bit``
+     - pass (run alone)
+     - 489
+
+The four slot runs were timed one at a time with the commands of the proof
+list, on the same loaded machine but not in a full ``make formal`` run.
 
 The concurrent assertions that carry the same properties in simulation:
 
@@ -453,8 +465,22 @@ the client, an entry of the prefetch, the answer registers, the divider and
 the check stage while a free of it passes, and a bitmap operation that has
 checked the bit and will put the slot back into the prefetch. There is at
 most one holder, and while there is one the bit, as the memory will hold it
-once the write in flight on its byte has landed, is set. The rest are
-bookkeeping invariants that the design keeps anyway. They are proved in five
+once the write in flight on its byte has landed, is set.
+
+This holder invariant and the slot rule are proved in four runs, because in
+one run the induction step had not finished after 10 minutes with either
+bitwuzla or yices. ``alloc_slot_prefetch`` shows that no two prefetch
+entries hold the slot, ``alloc_slot_mixed`` that no prefetch entry holds it
+together with another holder, ``alloc`` that no two other holders do (the
+slot rule among them) and ``alloc_slot_bit`` that the bit is set while there
+is a holder. Each run assumes the other three parts as they held one cycle
+earlier. That is all the induction step needs, and since every part then
+rests only on earlier cycles, the runs do not prove each other in a circle.
+The harness checks at elaboration that its holder vector is as wide as the
+list of holders, because a short one drops the top prefetch entry (entry 31)
+without a warning.
+
+The rest are bookkeeping invariants that the design keeps anyway. They are proved in five
 separate runs of the same harness, each by k-induction over 1 step with only
 the groups before it assumed, which keeps every solver query small:
 
