@@ -526,8 +526,14 @@ fault, never committed:
      - a read eligible for R without waiting for the older read of its ID, a
        read allocated with no hazard dependencies, a B sent without waiting
        for the older write of its ID (each found within 7 cycles)
+   * - ``alloc_prefetch``
+     - a pop from entry 31 that leaves its valid bit set (27 s)
+   * - ``alloc_slot_mixed``
+     - a pop at entry 30 that returns the slot of entry 31 and leaves it
+       there, found as a drained slot still held in entry 31 (39 s)
 
-The allocator proofs have not yet been run against a faulty copy of the RTL.
+The other allocator proofs have not been run against a faulty copy of the
+RTL.
 
 Protocol models
 ---------------
