@@ -577,9 +577,7 @@ module fv_alloc
   localparam int unsigned Holders = PrefetchDepth + 3 + Ops + 1 + 2 + 5;
 
   logic [Holders-1:0]       owners;
-  logic                     shared;
-
-  logic [SlotParts-1:0] slot_parts;
+  logic [SlotParts-1:0]     slot_parts;
 
   if ($bits(owners) != $bits({own_prefetch, own_answer, handout, held_q, own_op, own_stage,
                               own_intake, own_divide})) begin : g_owners_width
@@ -636,8 +634,6 @@ module fv_alloc
     end
     slot_parts[PartBitClear] = owners != '0 && !future_bit;
     if (!rst_ni) slot_parts = '0;
-    shared = slot_parts[PartPrefetchTwice] || slot_parts[PartPrefetchShared]
-          || slot_parts[PartOthersShared];
   end
 
   // Each part can be proved in a run of its own. The other parts are then
