@@ -480,9 +480,10 @@ The harness checks at elaboration that its holder vector is as wide as the
 list of holders, because a short one drops the top prefetch entry (entry 31)
 without a warning.
 
-The rest are bookkeeping invariants that the design keeps anyway. They are proved in five
-separate runs of the same harness, each by k-induction over 1 step with only
-the groups before it assumed, which keeps every solver query small:
+The rest are bookkeeping invariants that the design keeps anyway. They are
+proved in five separate runs of the same harness, each by k-induction over 1
+step with only the groups before it assumed, which keeps every solver query
+small:
 
 * ``alloc_layout``: the layout registers settle to their configured values,
   and nothing moves before the layout is ready.
