@@ -22,7 +22,8 @@ Missed targets
        and with coverage), the top-level tests and the 30 mutant builds of
        the unit benches. The four allocator slot proofs, added since, took 47
        minutes together when run one at a time, and ``make formal`` spreads
-       them over two jobs.
+       them over two jobs. The ``host`` proof at 12 cycles takes about 9
+       minutes, against 4 at 8 cycles.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 599 cycles (``make test``, ``top_perf_far_latency``). No target
@@ -343,10 +344,12 @@ Open weaknesses
        holder frees the watched slot.
    * - Host port proof depth
      - The host units take their tracker and slot counts from the package,
-       so the ``host`` proof runs at full size and reaches only 8 cycles
-       (about 5 minutes). That is enough for two transactions of one ID, or a
-       write and a read of one line, to meet, but not for retried lookups or
-       late near bursts. Simulation checks the same properties in every test.
+       so the ``host`` proof runs at full size and is bounded at 12 cycles
+       (smtbmc bitwuzla, 525 s run alone on a loaded machine, against 253 s
+       for 8 cycles). That is enough for two transactions of one ID, or a
+       write and a read of one line, to meet. Whether retried lookups or late
+       near bursts fit in 12 cycles has not been checked with covers.
+       Simulation checks the same properties in every test.
    * - Lock table proof contract
      - The ``meta_lock`` proof assumes that stage 1 takes a lock only for a
        page its lookup found unlocked. For a fill this rests on the rule that

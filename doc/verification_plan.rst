@@ -318,7 +318,7 @@ A failed, undecided or timed-out proof fails the target, except one marked
        no longer change memory
      - full size, two IDs, two pages of two lines, bursts of one or two lines
      - smtbmc bitwuzla
-     - 8 cycles
+     - 12 cycles
    * - ``alloc``
      - a slot is handed out at most once until its holder frees it, whatever
        the ring entries, the restored pointers and the start contents of the
@@ -356,7 +356,7 @@ The last ``make formal`` run, on a machine shared with other builds:
      - pass
      - 424
    * - ``host``
-     - pass (8 cycles)
+     - pass (8 cycles, now 12, see below)
      - 253
    * - ``alloc_layout``
      - pass
@@ -386,8 +386,9 @@ The last ``make formal`` run, on a machine shared with other builds:
      - pass (run alone)
      - 489
 
-The four slot runs were timed one at a time with the commands of the proof
-list, on the same loaded machine but not in a full ``make formal`` run.
+The four slot runs and the ``host`` proof at 12 cycles (525 s) were timed one
+at a time with the commands of the proof list, on the same loaded machine but
+not in a full ``make formal`` run.
 
 The concurrent assertions that carry the same properties in simulation:
 

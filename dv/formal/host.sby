@@ -4,7 +4,7 @@ prove
 [options]
 mode bmc
 vcd off
-depth 8
+depth 12
 
 [engines]
 smtbmc bitwuzla
