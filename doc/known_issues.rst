@@ -327,20 +327,20 @@ Open weaknesses
        four runs. Run alone on a loaded machine, ``alloc`` took 810 s,
        ``alloc_slot_prefetch`` 248 s, ``alloc_slot_bit`` 489 s and
        ``alloc_slot_mixed`` 1,294 s. The last is beyond the 900 s time-out of
-       ``make formal``, so it is marked ``known`` and CI reports it as
-       failing. ``alloc`` is close to the limit as well. Splitting the mixed
+       ``make formal``, so it is marked ``known`` and reported as a known
+       failure. ``alloc`` is close to the limit as well. Splitting the mixed
        part further, by the holders it pairs with a prefetch entry, has not
        been tried. Proved in a single run, the step had not finished after
        10 minutes with bitwuzla or yices.
    * - Allocator proof contract
-     - The slot proof gives slots only to the watched class, so it does
-       not show that the bitmaps of two classes never share a line. It also
-       assumes that ring and save-area writes never land in the bitmap.
+     - The slot proofs give slots only to the watched class, so they do
+       not show that the bitmaps of two classes never share a line. They
+       also assume that ring and save-area writes never land in the bitmap.
        A restore loads the ring pointers unchecked, and software must give a
        consistent set, so with a damaged save area a ring write could land
        anywhere in the near tier, the bitmap included. A client that frees a
        slot it does not hold can still have it handed out twice (see the
-       shared far slot above), which is why the proof assumes that only the
+       shared far slot above), which is why the proofs assume that only the
        holder frees the watched slot.
    * - Host port proof depth
      - The host units take their tracker and slot counts from the package,
