@@ -141,7 +141,7 @@ endif
 # timed-out proof fails the target unless it is listed as a known issue.
 formal:
 	mkdir -p $(BUILD)/formal
-	python3 dv/run_tests.py --build $(abspath $(BUILD))/formal --jobs 2 --timeout 900 \
+	python3 dv/run_tests.py --build $(abspath $(BUILD))/formal --jobs 3 --timeout 1800 \
 	  dv/formal/proofs.list
 
 # Line and branch coverage of the RTL over the whole test list. The

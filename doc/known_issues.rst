@@ -20,7 +20,10 @@ Missed targets
        machine that was also running a synthesis, against the half hour CI
        aims at. Most of it is the two builds of the top-level bench (plain
        and with coverage), the top-level tests and the 30 mutant builds of
-       the unit benches.
+       the unit benches. The four allocator slot proofs, added since, took 47
+       minutes together when run one at a time, and ``make formal`` spreads
+       them over two jobs. The ``host`` proof at 12 cycles takes about 9
+       minutes, against 4 at 8 cycles.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 600 cycles (``make test``, ``top_perf_far_latency``). No target
@@ -49,9 +52,8 @@ Missed targets
 Failing tests
 -------------
 
-One test of ``dv/tests.list`` is marked known, and one proof of
-``dv/formal/proofs.list``, the allocator's slot rule (see the allocator slot
-proof under open weaknesses).
+One test of ``dv/tests.list`` is marked known. No proof of
+``dv/formal/proofs.list`` is.
 
 .. list-table::
    :header-rows: 1
@@ -323,38 +325,34 @@ Open weaknesses
        reaches the host port, because the specification does not give it. The
        host port's registered replays and forwarded lines and its staged line
        compare came later and have not been reviewed.
-   * - Allocator slot proof
-     - The ``alloc`` proof (the slot rule, with the helper invariants of the
-       five ``alloc_*`` proofs assumed) fails its induction step within about
-       a minute, so it is marked ``known``. In the counterexample the design
-       pops the watched slot from entry 31 of its class's prefetch for a
-       request or a drain, while the harness, which reads the same array
-       through a hierarchical reference, sees that entry empty or holding
-       another slot, so it does not count the slot as held there. Reading
-       the entries with constant indices or as a whole class slice gave the
-       same result, while a check outside the suite that the harness reads
-       the slot at the read pointer as the design does passed. The
-       cause has not been found. The prefetch invariants of ``alloc_prefetch`` read the
-       array the same way, so that proof may not check entry 31 as intended.
-       Until the harness reads the prefetch the way the design does, the rule
-       rests on simulation (``NoSecondHandOut``). The other four helper
-       proofs do not read the prefetch array.
+   * - Allocator slot proof run time
+     - The slot rule and the invariant on the watched slot's holders are
+       proved unbounded by k-induction over 1 step with smtbmc bitwuzla, in
+       four runs. Run alone on a loaded machine, ``alloc`` took 810 s,
+       ``alloc_slot_prefetch`` 248 s, ``alloc_slot_bit`` 489 s and
+       ``alloc_slot_mixed`` 1,294 s. ``make formal`` therefore gives each proof
+       1,800 s and runs three at a time. Splitting the mixed
+       part further, by the holders it pairs with a prefetch entry, has not
+       been tried. Proved in a single run, the step had not finished after
+       10 minutes with bitwuzla or yices.
    * - Allocator proof contract
-     - The ``alloc`` proof gives slots only to the watched class, so it does
-       not show that the bitmaps of two classes never share a line. It also
-       assumes that ring and save-area writes never land in the bitmap.
+     - The slot proofs give slots only to the watched class, so they do
+       not show that the bitmaps of two classes never share a line. They
+       also assume that ring and save-area writes never land in the bitmap.
        A restore loads the ring pointers unchecked, and software must give a
        consistent set, so with a damaged save area a ring write could land
        anywhere in the near tier, the bitmap included. A client that frees a
        slot it does not hold can still have it handed out twice (see the
-       shared far slot above), which is why the proof assumes that only the
+       shared far slot above), which is why the proofs assume that only the
        holder frees the watched slot.
    * - Host port proof depth
      - The host units take their tracker and slot counts from the package,
-       so the ``host`` proof runs at full size and reaches only 8 cycles
-       (about 5 minutes). That is enough for two transactions of one ID, or a
-       write and a read of one line, to meet, but not for retried lookups or
-       late near bursts. Simulation checks the same properties in every test.
+       so the ``host`` proof runs at full size and is bounded at 12 cycles
+       (smtbmc bitwuzla, 525 s run alone on a loaded machine, against 253 s
+       for 8 cycles). That is enough for two transactions of one ID, or a
+       write and a read of one line, to meet. Whether retried lookups or late
+       near bursts fit in 12 cycles has not been checked with covers.
+       Simulation checks the same properties in every test.
    * - Lock table proof contract
      - The ``meta_lock`` proof assumes that stage 1 takes a lock only for a
        page its lookup found unlocked. For a fill this rests on the rule that

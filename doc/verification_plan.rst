@@ -398,15 +398,15 @@ A failed, undecided or timed-out proof fails the target, except one marked
        no longer change memory
      - full size, two IDs, two pages of two lines, bursts of one or two lines
      - smtbmc bitwuzla
-     - 8 cycles
+     - 12 cycles
    * - ``alloc``
      - a slot is handed out at most once until its holder frees it, whatever
        the ring entries, the restored pointers and the start contents of the
        bitmap
      - full size, one watched slot, only its class given slots
      - smtbmc bitwuzla, k-induction over 1 step, with the helper invariants
-       of the five ``alloc_*`` proofs below assumed
-     - not proved (``known``, the induction step fails)
+       of the five ``alloc_*`` proofs below assumed, in four runs
+     - unbounded
 
 The last ``make formal`` run, on a machine shared with other builds:
 
@@ -436,7 +436,7 @@ The last ``make formal`` run, on a machine shared with other builds:
      - pass
      - 424
    * - ``host``
-     - pass (8 cycles)
+     - pass (8 cycles, now 12, see below)
      - 253
    * - ``alloc_layout``
      - pass
@@ -454,8 +454,21 @@ The last ``make formal`` run, on a machine shared with other builds:
      - pass
      - 71
    * - ``alloc``
-     - fails the induction step (``known``)
-     - 51
+     - pass (run alone)
+     - 810
+   * - ``alloc_slot_prefetch``
+     - pass (run alone)
+     - 248
+   * - ``alloc_slot_mixed``
+     - pass (run alone), within the 1,800 s time-out
+     - 1,294
+   * - ``alloc_slot_bit``
+     - pass (run alone)
+     - 489
+
+The four slot runs and the ``host`` proof at 12 cycles (525 s) were timed one
+at a time with the commands of the proof list, on the same loaded machine but
+not in a full ``make formal`` run.
 
 The ``near_arb`` row is from a later run of that proof alone, after the
 arbiter's grants became registers.
@@ -536,10 +549,25 @@ the client, an entry of the prefetch, the answer registers, the divider and
 the check stage while a free of it passes, and a bitmap operation that has
 checked the bit and will put the slot back into the prefetch. There is at
 most one holder, and while there is one the bit, as the memory will hold it
-once the write in flight on its byte has landed, is set. The rest are
-bookkeeping invariants that the design keeps anyway. They are proved in five
-separate runs of the same harness, each by k-induction over 1 step with only
-the groups before it assumed, which keeps every solver query small:
+once the write in flight on its byte has landed, is set.
+
+This holder invariant and the slot rule are proved in four runs, because in
+one run the induction step had not finished after 10 minutes with either
+bitwuzla or yices. ``alloc_slot_prefetch`` shows that no two prefetch
+entries hold the slot, ``alloc_slot_mixed`` that no prefetch entry holds it
+together with another holder, ``alloc`` that no two other holders do (the
+slot rule among them) and ``alloc_slot_bit`` that the bit is set while there
+is a holder. Each run assumes the other three parts as they held one cycle
+earlier. That is all the induction step needs, and since every part then
+rests only on earlier cycles, the runs do not prove each other in a circle.
+The harness checks at elaboration that its holder vector is as wide as the
+list of holders, because a short one drops the top prefetch entry (entry 31)
+without a warning.
+
+The rest are bookkeeping invariants that the design keeps anyway. They are
+proved in five separate runs of the same harness, each by k-induction over 1
+step with only the groups before it assumed, which keeps every solver query
+small:
 
 * ``alloc_layout``: the layout registers settle to their configured values,
   and nothing moves before the layout is ready.
@@ -583,8 +611,14 @@ fault, never committed:
      - a read eligible for R without waiting for the older read of its ID, a
        read allocated with no hazard dependencies, a B sent without waiting
        for the older write of its ID (each found within 7 cycles)
+   * - ``alloc_prefetch``
+     - a pop from entry 31 that leaves its valid bit set (27 s)
+   * - ``alloc_slot_mixed``
+     - a pop at entry 30 that returns the slot of entry 31 and leaves it
+       there, found as a drained slot still held in entry 31 (39 s)
 
-The allocator proofs have not yet been run against a faulty copy of the RTL.
+The other allocator proofs have not been run against a faulty copy of the
+RTL.
 
 Protocol models
 ---------------
