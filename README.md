@@ -71,8 +71,7 @@ The test command, as CI runs it (`.ci/run` installs the packages first):
 
 ```
 make -j4 JOBS=2 lint elab test formal equivalence
-make coverage
-make mutants
+make coverage & make mutants; wait
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the design. `make elab` reads
