@@ -99,7 +99,9 @@ pnr:
 # X and checks that every control output is known through reset, then again
 # with the reset pin held at X, where the check must fail. For the block,
 # Verilator then runs the host test on the same netlist, because Icarus takes
-# hours for it. A unit (MTC_UNIT=mtc_ctrl) runs only the reset checks.
+# hours for it. Every cell is first written out as its Liberty function,
+# because Verilator does not finish elaborating 870,000 cell instances. A unit
+# (MTC_UNIT=mtc_ctrl) runs only the reset checks.
 GATES_NETLIST ?= $(FLOW_WORK)/results/asap7/$(MTC_UNIT)/base/1_2_yosys.v
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
@@ -107,9 +109,9 @@ CELL_LIBERTY := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, 
   AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz \
   SIMPLE_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib)
 GATES := $(BUILD)/gates/$(MTC_UNIT)
-GATES_VERILATOR := $(VERILATOR) --binary --timing --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style -j 3 --output-split 20000 --output-split-cfuncs 2000 \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+GATES_VERILATOR := $(VERILATOR) --binary --timing --x-initial unique --x-assign unique -fno-dfg \
+  -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --output-split 20000 --output-split-cfuncs 2000 \
+  --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 gates:
 	@test -f $(GATES_NETLIST) || { echo "gates: no netlist $(GATES_NETLIST)"; exit 1; }
@@ -121,9 +123,9 @@ ifeq ($(MTC_UNIT),mtc_top)
 	vvp -n $(GATES)/tb.vvp +reset_held_unknown | tee $(GATES)/x_check.log
 	grep -q "^PASS gates reset-check" $(GATES)/reset_check.log
 	grep -q "^FAIL gates reset-check" $(GATES)/x_check.log
-	python3 dv/tb/gates/liberty_cells.py $(CELL_LIBERTY) > $(GATES)/cells.v
-	$(GATES_VERILATOR) --top-module tb_gates -Mdir $(GATES)/verilator $(GATES)/cells.v \
-	  syn/macros.v $(GATES_NETLIST) dv/tb/gates/tb_gates.sv
+	python3 dv/tb/gates/liberty_cells.py $(GATES_NETLIST) $(CELL_LIBERTY) > $(GATES)/netlist.v
+	$(GATES_VERILATOR) --top-module tb_gates -Mdir $(GATES)/verilator syn/macros.v \
+	  $(GATES)/netlist.v dv/tb/gates/tb_gates.sv
 	$(GATES)/verilator/Vtb_gates +verilator+rand+reset+2 | tee $(GATES)/run.log
 	grep -q "^PASS gates:" $(GATES)/run.log
 else

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Two-state Verilog models of ASAP7 cells, generated from their Liberty functions."""
+"""Gate-level netlist with every ASAP7 cell written out as its Liberty function."""
 
 import argparse
 import gzip
@@ -11,6 +11,11 @@ PIN = re.compile(r"^\s*pin\s*\(\s*\"?(\w+)\"?\s*\)")
 FF = re.compile(r"^\s*ff\s*\(\s*\"?(\w+)\"?\s*,\s*\"?(\w+)\"?\s*\)")
 ATTRIBUTE = re.compile(r"^\s*(\w+)\s*:\s*\"?([^\";]*)\"?\s*;")
 UNSUPPORTED = ("latch", "statetable", "clock_gating_integrated_cell")
+INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+\s|\w+)\s*\($")
+CONNECTION = re.compile(r"^\s*\.(\w+)\((.*)\),?\s*$")
+CONSTANT = re.compile(r"^\d*'[bdh]\w+$")
+TOKEN = re.compile(r"\w+|\S")
+OPERATORS = {"!": "~", "*": "&", "+": "|"}
 
 
 def read_text(path):
@@ -63,86 +68,110 @@ def parse_cells(text):
     return cells
 
 
-def expression(function):
-    text = function.replace("!", "~").replace("*", "&").replace("+", "|")
-    if text.strip() in ("0", "1"):
-        return "1'b" + text.strip()
-    return text
-
-
-def write_cell(cell, out):
-    ports = list(cell["outputs"]) + cell["inputs"]
-    out.write(f"module {cell['name']} ({', '.join(ports)});\n")
-    for name in cell["outputs"]:
-        out.write(f"  output {name};\n")
-    for name in cell["inputs"]:
-        out.write(f"  input {name};\n")
-
-    ff = cell["ff"]
-    if ff:
-        state = ff["state"]
-        inverse = ff["inverse"]
-        out.write("  reg stored;\n")
-        edges = ["posedge clocked_on"]
-        out.write(f"  wire clocked_on = {expression(ff['clocked_on'])};\n")
-        if "clear" in ff:
-            out.write(f"  wire clear = {expression(ff['clear'])};\n")
-            edges.append("posedge clear")
-        if "preset" in ff:
-            out.write(f"  wire preset = {expression(ff['preset'])};\n")
-            edges.append("posedge preset")
-        out.write(f"  always @({' or '.join(edges)})\n")
-        # Clear wins when both are asserted, because clear_preset_var1 is L
-        if "clear" in ff:
-            out.write("    if (clear) stored <= 1'b0;\n    else")
+def substitute(function, values):
+    words = []
+    for token in TOKEN.findall(function):
+        if token in values:
+            words.append(f"({values[token]})")
+        elif token in ("0", "1"):
+            words.append("1'b" + token)
         else:
-            out.write("   ")
-        if "preset" in ff:
-            out.write(" if (preset) stored <= 1'b1;\n    else")
-        out.write(f" stored <= {expression(ff['next_state'])};\n")
+            words.append(OPERATORS.get(token, token))
+    return " ".join(words)
 
-        # A clear or preset that is asserted from time zero has no edge, so the
-        # state follows it directly as well
-        override = "stored"
-        if "preset" in ff:
-            override = f"preset ? 1'b1 : {override}"
-        if "clear" in ff:
-            override = f"clear ? 1'b0 : {override}"
-        out.write(f"  wire {state} = {override};\n")
-        out.write(f"  wire {inverse} = ~{state};\n")
 
-    for name, function in cell["outputs"].items():
-        out.write(f"  assign {name} = {expression(function)};\n")
-    out.write("endmodule\n\n")
+def edge(function, values):
+    pin = re.fullmatch(r"\s*(!?)\s*(\w+)\s*", function)
+    if not pin or pin.group(2) not in values:
+        raise ValueError(f"no edge for the function {function}")
+    net = values[pin.group(2)]
+    if CONSTANT.match(net.strip()):
+        return None
+    return ("negedge " if pin.group(1) else "posedge ") + net
+
+
+def write_flop(cell, name, values, out):
+    ff = cell["ff"]
+    stored = "\\" + name.lstrip("\\").strip() + ".stored "
+    events = [edge(ff[signal], values) for signal in ("clocked_on", "clear", "preset")
+              if signal in ff]
+    out.write(f"  reg {stored};\n")
+    out.write(f"  always @({' or '.join(event for event in events if event)})\n")
+
+    # Clear wins when both are asserted, because clear_preset_var1 is L
+    branch = "    "
+    if "clear" in ff:
+        out.write(f"{branch}if ({substitute(ff['clear'], values)}) {stored} <= 1'b0;\n")
+        branch = "    else "
+    if "preset" in ff:
+        out.write(f"{branch}if ({substitute(ff['preset'], values)}) {stored} <= 1'b1;\n")
+        branch = "    else "
+    out.write(f"{branch}{stored} <= {substitute(ff['next_state'], values)};\n")
+
+    # A clear or preset asserted from time zero has no edge, so the state
+    # follows it directly as well
+    state = stored
+    if "preset" in ff:
+        state = f"{substitute(ff['preset'], values)} ? 1'b1 : {state}"
+    if "clear" in ff:
+        state = f"{substitute(ff['clear'], values)} ? 1'b0 : {state}"
+    values[ff["state"]] = state
+    values[ff["inverse"]] = f"~({state})"
+
+
+def write_instance(cell, name, values, out):
+    if cell["ff"]:
+        write_flop(cell, name, values, out)
+    for pin, function in cell["outputs"].items():
+        net = values.get(pin, "").strip()
+        if net:
+            out.write(f"  assign {values[pin]} = {substitute(function, values)};\n")
+
+
+def rewrite(netlist, cells, out):
+    lines = iter(netlist)
+    for line in lines:
+        text = line.strip()
+        if text.startswith("(*") and text.endswith("*)"):
+            continue
+        instance = INSTANCE.match(line)
+        if not instance or instance.group(1) not in cells:
+            out.write(line)
+            continue
+        values = {}
+        for line in lines:
+            if line.strip() == ");":
+                break
+            connection = CONNECTION.match(line)
+            if not connection:
+                raise ValueError(f"cannot read the connection {line.strip()}")
+            values[connection.group(1)] = connection.group(2)
+        write_instance(cells[instance.group(1)], instance.group(2), values, out)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("netlist")
     parser.add_argument("libraries", nargs="+")
     args = parser.parse_args()
 
-    out = sys.stdout
-    out.write("// Generated by dv/tb/gates/liberty_cells.py from the ASAP7 Liberty files\n")
-    out.write("`timescale 1ps / 1ps\n\n")
-    names = set()
+    cells = {}
     for path in args.libraries:
         for cell in parse_cells(read_text(path)):
-            if cell["unsupported"] or cell["name"] in names:
+            if cell["unsupported"] or cell["name"] in cells:
                 continue
             if any(function is None for function in cell["outputs"].values()):
                 continue
-            if cell["ff"] and "clear_preset_var1" in cell["ff"]:
-                if cell["ff"]["clear_preset_var1"] != "L":
-                    continue
-            names.add(cell["name"])
-            write_cell(cell, out)
+            if cell["ff"] and cell["ff"].get("clear_preset_var1", "L") != "L":
+                continue
+            cells[cell["name"]] = cell
 
-    # Physical-only cells have no Liberty function
-    for name in ("TAPCELL_ASAP7_75t_R", "FILLERxp5_ASAP7_75t_R", "FILLER_ASAP7_75t_R",
-                 "DECAPx1_ASAP7_75t_R", "DECAPx2_ASAP7_75t_R", "DECAPx4_ASAP7_75t_R",
-                 "DECAPx6_ASAP7_75t_R", "DECAPx10_ASAP7_75t_R"):
-        if name not in names:
-            out.write(f"module {name};\nendmodule\n\n")
+    # Cells left out above stay instances, and Verilator then stops on them
+    out = sys.stdout
+    out.write("// Generated by dv/tb/gates/liberty_cells.py from a netlist and the ASAP7 "
+              "Liberty files\n")
+    with open(args.netlist) as netlist:
+        rewrite(netlist, cells, out)
 
 
 if __name__ == "__main__":
