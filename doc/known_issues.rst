@@ -383,20 +383,20 @@ Not run
        because each needs more than an hour to route on the build machine,
        and no reduced-size build has been made.
    * - Gate-level simulation (``make gates``)
-     - The host test has not passed on a netlist of the whole block. On the
-       hierarchical synthesis of the block (870,525 cells, from an earlier
-       revision of the RTL, which does not matter to a bench that drives only
-       the ports) the reset check passed in Icarus and failed with the reset
-       pin held at X, as it must. Icarus had not finished the cold start of
-       the host test after 50 minutes, so that test is run in Verilator.
-       Verilator was still elaborating the netlist after 60 minutes at
-       8.1 GB and was stopped, with nearly every profile sample in one
-       list-walking loop. The same loop appears in a lint of a single unit
-       as top when the whole file is read, also with the file split per
-       module and with every attribute removed. Verilator's time grows
-       faster than the netlist. A lint of the ``mtc_decomp_parser`` subtree
-       alone (27,808 cells) took 32 s and one of the ``mtc_host_read``
-       subtree (131,372 cells) took 211 s. The reset check passed on the
-       unit netlists of ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc``
-       (``make gates MTC_UNIT=...``), and failed on each with the reset pin
-       held at X, as it must.
+     - The host test fails on a netlist of the whole block. On the synthesis
+       of the block in the README (836,286 cells, from the RTL before the last
+       two migration fixes) it ran in Verilator after the netlist was
+       rewritten onto the cells' Liberty functions. The read of a ZERO page
+       returned zeros, and the first host write then got no B within 20,000
+       cycles. We have not yet found whether the netlist, the cell rewrite or
+       the bench is at fault, because the bench has not been run on the RTL.
+       A copy of the netlist with one AND2 of the read data path made
+       a NAND2 failed on that first read, as it must. One build and run takes
+       about an hour (Verilator 13 min at 6.4 GB, C++ 19 min, run 25 min at
+       13 cycles per second), and Verilator reports 385 circular signals
+       (UNOPTFLAT) in the netlist's multi-bit nets. The host test has not been
+       run on a netlist of the current RTL. The reset check passed in Icarus
+       on an earlier netlist of the block (870,525 cells) and on the unit
+       netlists of ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and
+       ``mtc_alloc`` (``make gates MTC_UNIT=...``), and failed on each with
+       the reset pin held at X, as it must.

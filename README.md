@@ -183,28 +183,46 @@ block's, so a combinational path from an input to an output of a unit has
 only 450 ps, and most of the failing unit paths start at a port. Each is
 listed in the known issues.
 
-`make gates` runs the whole-block netlist in two simulators with the ASAP7
-cell models. Icarus starts it from X and checks, through 8 cycles of reset and
-16 after it, that every VALID and READY of the three AXI ports, `PREADY`,
+`make gates` runs the whole-block netlist in two simulators. Icarus starts it
+from X with the ASAP7 cell models and checks, through 8 cycles of reset and 16
+after it, that every VALID and READY of the three AXI ports, `PREADY`,
 `PSLVERR` and the interrupt are known, and the other control fields of a
 channel whenever its VALID is high (`dv/tb/gates/tb_gates.sv` with
 `+reset_check`). A second run holds the reset pin at X and must fail that
-check. The host test (layout, `INIT`, enable, then checked host writes and
-reads against a near-tier memory model) runs in Verilator with two-state cell
-models that `dv/tb/gates/liberty_cells.py` writes from the Liberty functions.
-`make gates MTC_UNIT=mtc_ctrl` runs only the reset check on one unit's
+check. `make gates MTC_UNIT=mtc_ctrl` runs only the reset check on one unit's
 netlist, with a bench that `dv/tb/gates/unit_bench.py` writes from the unit's
 ports.
+
+The host test (layout, `INIT`, enable, then checked host writes and reads
+against a near-tier memory model) runs in Verilator. Verilator was still
+elaborating the netlist as 870,000 cell instances after an hour, so
+`dv/tb/gates/liberty_cells.py` first rewrites it with every cell written out as
+its Liberty function. A combinational cell becomes one `assign` and a flop an
+`always` block on its clock and reset pins, while the netlist's 158 modules
+stay as they are. For example, the `AND2x2_ASAP7_75t_R` that drives bit 100 of
+the read beat in `mtc_host_read_data` becomes
+`assign r_o[100] = ( (_3978_) & (_3989_) );`. Verilator's DFG optimizer is
+switched off (`-fno-dfg`), because its time grows much faster than the
+netlist. With it, a run on the whole block was still in that pass when it was
+stopped after 30 minutes. The generated C++ is compiled at -O0 and one file at a time
+(`--output-groups 0`), because Verilator otherwise packs it into two files of
+about 240 MB each, whose compilers used 3 GB each within five minutes.
 
 | Netlist | Test | Result |
 |---|---|---|
 | `mtc_top`, 870,525 cells | reset check in Icarus | passed, control outputs known in 24 of 24 cycles (compile 2 min 43 s, run 2 min 15 s) |
-| `mtc_top` | reset check with the reset pin at X | failed as it must |
-| `mtc_top` | host test in Verilator | not run, Verilator was still elaborating the netlist after 60 minutes (8.1 GB) and was stopped |
+| `mtc_top`, 870,525 cells | reset check with the reset pin at X | failed as it must |
+| `mtc_top`, 836,286 cells | host test in Verilator | failed, the read of a ZERO page returned zeros, then the first write got no B within 20,000 cycles (rewrite 28 s, Verilator 13 min at 6.4 GB, C++ 19 min at 0.5 GB, run 25 min at 71 MB) |
+| the same, with the `AND2x2_ASAP7_75t_R` above made a `NAND2x1_ASAP7_75t_R` | host test in Verilator | failed on the first read, with bit 96 of the data set, as it must, and was then stopped |
 | `mtc_near_arb`, `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` | unit reset check in Icarus | passed (10, 6, 29 and 13 control terms), and the X-reset runs failed as they must |
 
-The `mtc_top` netlist of these runs is from the RTL before the latest host,
-migration, compressor and allocator changes.
+The 870,525-cell netlist is from the RTL before the latest host, migration,
+compressor and allocator changes. The 836,286-cell netlist is the one in the
+synthesis table above, and the fault was planted in a copy of it outside the
+repository. Neither is from the current RTL, and the host test has not been
+run on a netlist of the current RTL. The Verilator figures are wall times on
+a machine shared with synthesis and layout runs, measured on the steps of
+`make gates`.
 
 `make pnr` runs the whole stock flow and reports setup and hold slack of the
 routed design at both corners, router DRC violations, unrouted nets and any
