@@ -308,6 +308,11 @@ module tb_gates;
   logic [7:0] b_id[QueueDepth];
   int b_head = 0, b_tail = 0;
   logic ar_fire = 1'b0, aw_fire = 1'b0, w_fire = 1'b0, r_fire = 1'b0, b_fire = 1'b0;
+  logic [7:0] taken_arid, taken_arlen, taken_awid;
+  logic [NearAddrW-1:0] taken_araddr, taken_awaddr;
+  logic [LineW-1:0] taken_wdata;
+  logic [LineW/8-1:0] taken_wstrb;
+  logic taken_wlast;
 
   function automatic int line_of(input logic [NearAddrW-1:0] addr, input int beat);
     logic [NearAddrW-1:0] line;
@@ -332,9 +337,9 @@ module tb_gates;
     int line;
 
     if (ar_fire) begin
-      ar_id[ar_tail%QueueDepth] = near_arid;
-      ar_addr[ar_tail%QueueDepth] = near_araddr;
-      ar_len[ar_tail%QueueDepth] = near_arlen;
+      ar_id[ar_tail%QueueDepth] = taken_arid;
+      ar_addr[ar_tail%QueueDepth] = taken_araddr;
+      ar_len[ar_tail%QueueDepth] = taken_arlen;
       ar_tail++;
     end
     if (r_fire) begin
@@ -346,16 +351,16 @@ module tb_gates;
       end
     end
     if (aw_fire) begin
-      aw_id[aw_tail%QueueDepth] = near_awid;
-      aw_addr[aw_tail%QueueDepth] = near_awaddr;
+      aw_id[aw_tail%QueueDepth] = taken_awid;
+      aw_addr[aw_tail%QueueDepth] = taken_awaddr;
       aw_tail++;
     end
     if (w_fire) begin
       line = line_of(aw_addr[aw_head%QueueDepth], w_beat);
       for (int lane = 0; lane < LineW / 8; lane++) begin
-        if (near_wstrb[lane]) near_mem[line][8*lane+:8] = near_wdata[8*lane+:8];
+        if (taken_wstrb[lane]) near_mem[line][8*lane+:8] = taken_wdata[8*lane+:8];
       end
-      if (near_wlast) begin
+      if (taken_wlast) begin
         b_id[b_tail%QueueDepth] = aw_id[aw_head%QueueDepth];
         b_tail++;
         aw_head++;
@@ -375,12 +380,17 @@ module tb_gates;
     near_bvalid = b_head != b_tail;
     if (near_bvalid) near_bid = b_id[b_head%QueueDepth];
 
+    // Payloads are taken here, with the handshake they belong to, because the
+    // design may present the next request right after the rising edge
     #1;
     ar_fire = near_arvalid === 1'b1 && near_arready;
     aw_fire = near_awvalid === 1'b1 && near_awready;
     w_fire = near_wvalid === 1'b1 && near_wready;
     r_fire = near_rvalid && near_rready === 1'b1;
     b_fire = near_bvalid && near_bready === 1'b1;
+    {taken_arid, taken_araddr, taken_arlen} = {near_arid, near_araddr, near_arlen};
+    {taken_awid, taken_awaddr} = {near_awid, near_awaddr};
+    {taken_wdata, taken_wstrb, taken_wlast} = {near_wdata, near_wstrb, near_wlast};
   end
 
   // Bus tasks
