@@ -204,8 +204,8 @@ the read beat in `mtc_host_read_data` becomes
 `assign r_o[100] = ( (_3978_) & (_3989_) );`. Verilator's DFG optimizer is
 switched off (`-fno-dfg`), because its time grows much faster than the
 netlist. With it, a run on the whole block was still in that pass when it was
-stopped after 30 minutes. The generated C++ is compiled at -O0 and one file at a time
-(`--output-groups 0`), because Verilator otherwise packs it into two files of
+stopped after 30 minutes. The generated C++ is compiled at -O0 and one file
+at a time (`--output-groups 0`), because Verilator otherwise packs it into two files of
 about 240 MB each, whose compilers used 3 GB each within five minutes.
 
 | Netlist | Test | Result |
@@ -216,16 +216,18 @@ about 240 MB each, whose compilers used 3 GB each within five minutes.
 | the same, with the `AND2x2_ASAP7_75t_R` above made a `NAND2x1_ASAP7_75t_R` | host test in Verilator | failed on the first read, with bit 96 of the data set, as it must, and was then stopped |
 | `mtc_near_arb`, `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` | unit reset check in Icarus | passed (10, 6, 29 and 13 control terms), and the X-reset runs failed as they must |
 
-The host test failed on the netlist because the bench's near-tier model took
-the AR, AW and W payloads one falling edge late, which the design sees as
-beats for the wrong request. The same bench stopped on an MSHR assertion when
-run on the RTL, and with the model fixed it passed there (355 checks in 333
-cycles, the bench as top of a Verilator build of `rtl/mtc.f`, run by hand
-with `+verilator+rand+reset+0`). With random initial values the RTL run stops
-at the first edge on the host's `EnabledOutOfReset` assertion, because the
-reset synchronizer starts deasserted until that edge. The netlist has not
-yet been run with the fixed bench. The 870,525-cell netlist is from the RTL
-before the latest host, migration, compressor and allocator changes. The 836,286-cell netlist is the one in the
+The bench's near-tier model took the AR, AW and W payloads one falling edge
+after their handshake, which the design sees as beats for the wrong request.
+That is the likely cause of the missing B. The same bench stopped on an MSHR
+assertion when run on the RTL, and with the model fixed it passed there (355
+checks in 333 cycles, the bench as top of a Verilator build of `rtl/mtc.f`,
+run by hand with `+verilator+rand+reset+0`). With random initial values the
+RTL run stops at the first edge on the host's `EnabledOutOfReset` assertion,
+because the reset synchronizer starts deasserted until that edge. The netlist
+has not yet been run with the fixed bench.
+
+The 870,525-cell netlist is from the RTL before the latest host, migration,
+compressor and allocator changes. The 836,286-cell netlist is the one in the
 synthesis table above, and the fault was planted in a copy of it outside the
 repository. Neither is from the current RTL, and the host test has not been
 run on a netlist of the current RTL. The Verilator figures are wall times on
