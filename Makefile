@@ -100,8 +100,8 @@ pnr:
 # with the reset pin held at X, where the check must fail. For the block,
 # Verilator then runs the host test on the same netlist, because Icarus takes
 # hours for it. Every cell is first written out as its Liberty function,
-# because Verilator does not finish elaborating 870,000 cell instances. A unit
-# (MTC_UNIT=mtc_ctrl) runs only the reset checks.
+# because Verilator was still elaborating 870,000 cell instances after an
+# hour. A unit (MTC_UNIT=mtc_ctrl) runs only the reset checks.
 GATES_NETLIST ?= $(FLOW_WORK)/results/asap7/$(MTC_UNIT)/base/1_2_yosys.v
 CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v

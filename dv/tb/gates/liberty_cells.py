@@ -93,6 +93,8 @@ def edge(function, values):
 def write_flop(cell, name, values, out):
     ff = cell["ff"]
     stored = "\\" + name.lstrip("\\").strip() + ".stored "
+    # The event list names the nets themselves, so that every flop on one
+    # reset net shares a single trigger in Verilator
     events = [edge(ff[signal], values) for signal in ("clocked_on", "clear", "preset")
               if signal in ff]
     out.write(f"  reg {stored};\n")
@@ -123,8 +125,7 @@ def write_instance(cell, name, values, out):
     if cell["ff"]:
         write_flop(cell, name, values, out)
     for pin, function in cell["outputs"].items():
-        net = values.get(pin, "").strip()
-        if net:
+        if values.get(pin, "").strip():
             out.write(f"  assign {values[pin]} = {substitute(function, values)};\n")
 
 
