@@ -73,6 +73,8 @@ module fv_alloc
   logic                   free_ready;
   logic                   frame_avail;
   logic                   frame_freed;
+  logic                   slot_freed;
+  logic [     ClassW-1:0] slot_freed_class;
   logic [FrameCountW-1:0] free_frames;
   alloc_cmd_done_t        cmd_done;
   near_req_t              near_req;
@@ -89,6 +91,8 @@ module fv_alloc
     .free_ready_o (free_ready),
     .frame_avail_o(frame_avail),
     .frame_freed_o(frame_freed),
+    .slot_freed_o(slot_freed),
+    .slot_freed_class_o(slot_freed_class),
     .free_frames_o(free_frames),
     .cmd_i        (cmd_i),
     .cmd_done_o   (cmd_done),

@@ -19,6 +19,8 @@ module mtc_alloc
 
     output logic                   frame_avail_o,
     output logic                   frame_freed_o,
+    output logic                   slot_freed_o,
+    output logic [     ClassW-1:0] slot_freed_class_o,
     output logic [FrameCountW-1:0] free_frames_o,
 
     // save and restore from the control unit
@@ -893,15 +895,22 @@ module mtc_alloc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_o         <= '0;
-      frame_freed_o <= 1'b0;
+      rsp_o              <= '0;
+      frame_freed_o      <= 1'b0;
+      slot_freed_o       <= 1'b0;
+      slot_freed_class_o <= '0;
     end else begin
-      rsp_o.valid      <= answer_valid_q;
-      rsp_o.ok         <= answer_ok_q;
-      rsp_o.size_class <= answer_class_q;
-      rsp_o.index      <= answer_index_q;
-      rsp_o.sector     <= answer_sector;
-      frame_freed_o    <= freed_ok && retire_class == '0;
+      rsp_o.valid        <= answer_valid_q;
+      rsp_o.ok           <= answer_ok_q;
+      rsp_o.size_class   <= answer_class_q;
+      rsp_o.index        <= answer_index_q;
+      rsp_o.sector       <= answer_sector;
+      frame_freed_o      <= freed_ok && retire_class == '0;
+
+      // A slot is reported only once it retires, because until then a request
+      // of its class can still be answered empty
+      slot_freed_o       <= freed_ok && retire_class != '0;
+      slot_freed_class_o <= retire_class;
     end
   end
 

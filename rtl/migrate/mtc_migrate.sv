@@ -24,6 +24,8 @@ module mtc_migrate
     output alloc_req_t                    alloc_req_o,
     input  logic                          alloc_req_ready_i,
     input  alloc_rsp_t                    alloc_rsp_i,
+    input  logic                          slot_freed_i,
+    input  logic        [     ClassW-1:0] slot_freed_class_i,
     output alloc_free_t                   alloc_free_o,
     input  logic                          alloc_free_ready_i,
     input  logic        [FrameCountW-1:0] free_frames_i,
@@ -554,47 +556,49 @@ module mtc_migrate
 
   assign background_full = (background_count >= (JobW + 1)'(MaxBackgroundJobs));
 
-  // Dry classes and slots given back, registered off the allocator ports
-  logic              dry_q;
-  logic [ PageW-1:0] dry_page_q;
-  logic [ClassW-1:0] dry_class_q;
-  logic              refill_q;
-  logic [ClassW-1:0] refill_class_q;
+  // Dry classes, registered off the allocator answer. The refill generation
+  // of the class is taken with the answer, so the sweep can tell whether a
+  // slot came back after the allocator decided the class was empty.
+  logic                                  dry_q;
+  logic [     PageW-1:0]                 dry_page_q;
+  logic [    ClassW-1:0]                 dry_class_q;
+  logic [RefillGenW-1:0]                 dry_generation_q;
+  logic [NumClasses-1:0][RefillGenW-1:0] refill_generation;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dry_q          <= 1'b0;
-      dry_page_q     <= '0;
-      dry_class_q    <= '0;
-      refill_q       <= 1'b0;
-      refill_class_q <= '0;
+      dry_q            <= 1'b0;
+      dry_page_q       <= '0;
+      dry_class_q      <= '0;
+      dry_generation_q <= '0;
     end else begin
-      dry_q          <= alloc_rsp_i.valid && !alloc_rsp_i.ok && (alloc_rsp_i.size_class != '0);
-      dry_page_q     <= ctl[alloc_order_job].page;
-      dry_class_q    <= alloc_rsp_i.size_class;
-      refill_q       <= slot_free_fire;
-      refill_class_q <= alloc_free_o.size_class;
+      dry_q            <= alloc_rsp_i.valid && !alloc_rsp_i.ok && (alloc_rsp_i.size_class != '0);
+      dry_page_q       <= ctl[alloc_order_job].page;
+      dry_class_q      <= alloc_rsp_i.size_class;
+      dry_generation_q <= refill_generation[alloc_rsp_i.size_class];
     end
   end
 
   mtc_migrate_sweep u_sweep (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cfg_i            (cfg_i),
-      .free_frames_i    (free_frames_i),
-      .background_full_i(background_full),
-      .meta_wake_i      (meta_wake_i),
-      .dry_i            (dry_q),
-      .dry_page_i       (dry_page_q),
-      .dry_class_i      (dry_class_q),
-      .refill_i         (refill_q),
-      .refill_class_i   (refill_class_q),
-      .reserve_ok_i     (reserve_ok),
-      .reserve_o        (reserve),
-      .reserve_drop_o   (reserve_drop),
-      .meta_req_o       (sweep_meta_req),
-      .meta_gnt_i       (sweep_meta_gnt),
-      .meta_rsp_i       (sweep_meta_rsp)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg_i),
+      .free_frames_i      (free_frames_i),
+      .background_full_i  (background_full),
+      .meta_wake_i        (meta_wake_i),
+      .dry_i              (dry_q),
+      .dry_page_i         (dry_page_q),
+      .dry_class_i        (dry_class_q),
+      .dry_generation_i   (dry_generation_q),
+      .refill_i           (slot_freed_i),
+      .refill_class_i     (slot_freed_class_i),
+      .refill_generation_o(refill_generation),
+      .reserve_ok_i       (reserve_ok),
+      .reserve_o          (reserve),
+      .reserve_drop_o     (reserve_drop),
+      .meta_req_o         (sweep_meta_req),
+      .meta_gnt_i         (sweep_meta_gnt),
+      .meta_rsp_i         (sweep_meta_rsp)
   );
 
   // ---------------------------------------------------------------------------

@@ -18,6 +18,10 @@ package mtc_migrate_pkg;
   localparam int unsigned ReadFifoLines = 8;
   localparam int unsigned ReadChunkLines = 4;
 
+  // Slot-back count per class in the sweep. Only a few slot-backs can fall
+  // between the allocator answer and the dry report, so four bits never wrap.
+  localparam int unsigned RefillGenW = 4;
+
   // Delayed free queue
   localparam int unsigned FreeQueueDepth = 16;
   localparam int unsigned FreeReserve = 2 * Jobs;

@@ -16,11 +16,13 @@ module mtc_migrate_sweep
     input meta_wake_t                   meta_wake_i,
 
     // demotions that found their class dry, and slots given back
-    input logic              dry_i,
-    input logic [ PageW-1:0] dry_page_i,
-    input logic [ClassW-1:0] dry_class_i,
-    input logic              refill_i,
-    input logic [ClassW-1:0] refill_class_i,
+    input  logic                                  dry_i,
+    input  logic [     PageW-1:0]                 dry_page_i,
+    input  logic [    ClassW-1:0]                 dry_class_i,
+    input  logic [RefillGenW-1:0]                 dry_generation_i,
+    input  logic                                  refill_i,
+    input  logic [    ClassW-1:0]                 refill_class_i,
+    output logic [NumClasses-1:0][RefillGenW-1:0] refill_generation_o,
 
     // bandwidth reservation of the next job
     input  logic reserve_ok_i,
@@ -49,62 +51,62 @@ module mtc_migrate_sweep
     SwLockWait
   } sweep_state_e;
 
-  sweep_state_e                                  state_q;
-  logic         [         PageW-1:0]             hand_q;
-  logic         [         PageW-1:0]             page_q;
-  logic                                          revisiting_q;
-  logic         [              15:0]             interval_q;
-  logic                                          enabled_q;
-  page_state_e                                   expect_q;
-  job_kind_e                                     kind_q;
-  logic         [     MissSlots-1:0]             miss_valid_q;
-  logic         [     MissSlots-1:0]             miss_filled_q;
-  logic         [     MissSlots-1:0][ PageW-1:0] miss_page_q;
-  logic         [     MissSlots-1:0][      15:0] miss_timer_q;
+  sweep_state_e                                      state_q;
+  logic         [         PageW-1:0]                 hand_q;
+  logic         [         PageW-1:0]                 page_q;
+  logic                                              revisiting_q;
+  logic         [              15:0]                 interval_q;
+  logic                                              enabled_q;
+  page_state_e                                       expect_q;
+  job_kind_e                                         kind_q;
+  logic         [     MissSlots-1:0]                 miss_valid_q;
+  logic         [     MissSlots-1:0]                 miss_filled_q;
+  logic         [     MissSlots-1:0][     PageW-1:0] miss_page_q;
+  logic         [     MissSlots-1:0][          15:0] miss_timer_q;
 
-  logic                                          running;
-  logic                                          demote;
-  logic                                          promote;
-  logic         [           PageW:0]             next_hand;
-  logic         [         PageW-1:0]             hand_wrapped;
-  logic                                          missed;
-  logic                                          step;
-  logic                                          revisit_found;
-  logic         [     MissSlotW-1:0]             revisit_slot;
-  logic                                          miss_full;
-  logic         [     MissSlotW-1:0]             free_slot;
-  meta_fields_t                                  seen;
+  logic                                              running;
+  logic                                              demote;
+  logic                                              promote;
+  logic         [           PageW:0]                 next_hand;
+  logic         [         PageW-1:0]                 hand_wrapped;
+  logic                                              missed;
+  logic                                              step;
+  logic                                              revisit_found;
+  logic         [     MissSlotW-1:0]                 revisit_slot;
+  logic                                              miss_full;
+  logic         [     MissSlotW-1:0]                 free_slot;
+  meta_fields_t                                      seen;
 
   // Dry pages, each with its class. A page is entered only while an entry is
   // free, so with more dry pages than entries the rest are tried on every turn.
-  logic         [    DryEntries-1:0]             dry_valid_q;
-  logic         [    DryEntries-1:0][ PageW-1:0] dry_page_q;
-  logic         [    DryEntries-1:0][ClassW-1:0] dry_class_q;
-  logic                                          dry_skip_q;
-  logic         [    DryEntries-1:0]             dry_hit;
-  logic         [    DryEntries-1:0]             dry_known;
-  logic                                          dry_free_found;
-  logic         [      DryPickW-1:0]             dry_free;
-  logic         [               2:0]             refill_q;
-  logic         [               2:0][ClassW-1:0] refill_class_q;
-  logic                                          chosen;
-  logic                                          advance;
-  logic                                          wrap;
-  logic                                          peek_used;
-  logic                                          held;
-  logic                                          held_q;
-  logic                                          dry_enter;
+  logic         [    DryEntries-1:0]                 dry_valid_q;
+  logic         [    DryEntries-1:0][     PageW-1:0] dry_page_q;
+  logic         [    DryEntries-1:0][    ClassW-1:0] dry_class_q;
+  logic                                              dry_skip_q;
+  logic         [    DryEntries-1:0]                 dry_hit;
+  logic         [    DryEntries-1:0]                 dry_known;
+  logic                                              dry_free_found;
+  logic         [      DryPickW-1:0]                 dry_free;
+  logic         [    NumClasses-1:0][RefillGenW-1:0] refill_generation_q;
+  logic                                              dry_stale;
+  logic                                              chosen;
+  logic                                              advance;
+  logic                                              wrap;
+  logic                                              peek_used;
+  logic                                              held;
+  logic                                              held_q;
+  logic                                              dry_enter;
 
   // Demotions locked by the sweep and not yet unlocked. A peek of a locked
   // page still clears its reference bit, so we note the use here and keep
   // the page out of the table when its demotion comes back dry.
-  logic         [PendingEntries-1:0]             pending_valid_q;
-  logic         [PendingEntries-1:0][ PageW-1:0] pending_page_q;
-  logic         [PendingEntries-1:0]             pending_used_q;
-  logic         [PendingEntries-1:0]             pending_dry_used;
-  logic                                          pending_free_found;
-  logic         [  PendingPickW-1:0]             pending_free;
-  logic                                          locked_demote;
+  logic         [PendingEntries-1:0]                 pending_valid_q;
+  logic         [PendingEntries-1:0][     PageW-1:0] pending_page_q;
+  logic         [PendingEntries-1:0]                 pending_used_q;
+  logic         [PendingEntries-1:0]                 pending_dry_used;
+  logic                                              pending_free_found;
+  logic         [  PendingPickW-1:0]                 pending_free;
+  logic                                              locked_demote;
 
   always_comb begin
     dry_free_found = 1'b0;
@@ -162,18 +164,19 @@ module mtc_migrate_sweep
     end
   end
 
-  // The allocator may answer empty for a class while one of its frees is
-  // still in flight, so a refill clears the class three cycles late and
-  // never ahead of the mark it races with.
+  // Slot-backs per class. A dry report whose class got a slot back after the
+  // allocator answer is dropped, whatever the delay from answer to report.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      refill_q       <= '0;
-      refill_class_q <= '0;
-    end else begin
-      refill_q       <= {refill_q[1:0], refill_i};
-      refill_class_q <= {refill_class_q[1:0], refill_class_i};
+      refill_generation_q <= '0;
+    end else if (refill_i) begin
+      refill_generation_q[refill_class_i] <= refill_generation_q[refill_class_i] + 1'b1;
     end
   end
+
+  assign refill_generation_o = refill_generation_q;
+  assign dry_stale = (refill_generation_q[dry_class_i] != dry_generation_i) ||
+                     (refill_i && refill_class_i == dry_class_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,7 +192,7 @@ module mtc_migrate_sweep
 
       for (int i = 0; i < DryEntries; i++) begin
         if (peek_used && dry_hit[i]) dry_valid_q[i] <= 1'b0;
-        if (dry_valid_q[i] && refill_q[2] && dry_class_q[i] == refill_class_q[2]) begin
+        if (dry_valid_q[i] && refill_i && dry_class_q[i] == refill_class_i) begin
           dry_valid_q[i] <= 1'b0;
         end
       end
@@ -202,10 +205,9 @@ module mtc_migrate_sweep
     end
   end
 
-  // A page is not entered in the cycle its class is cleared, nor when it was
+  // A page is not entered after a slot-back of its class, nor when it was
   // used while its demotion ran
-  assign dry_enter = dry_i && dry_known == '0 && dry_free_found &&
-                     !(refill_q[2] && refill_class_q[2] == dry_class_i) &&
+  assign dry_enter = dry_i && dry_known == '0 && dry_free_found && !dry_stale &&
                      pending_dry_used == '0 && !(peek_used && page_q == dry_page_i);
 
   // The hand stays on a candidate while every background job is taken. Moving
@@ -400,6 +402,18 @@ module mtc_migrate_sweep
               clk_i, rst_ni)
   `MTC_ASSERT(MissSlotFree, missed |-> !miss_full, clk_i, rst_ni)
   `MTC_ASSERT(DryPageOnce, $onehot0(dry_hit), clk_i, rst_ni)
+  `MTC_ASSERT(
+      DryReportRecent,
+      dry_i |-> RefillGenW'(refill_generation_q[dry_class_i] - dry_generation_i) <= RefillGenW'(1),
+      clk_i, rst_ni)
+
+  // A report is at most one slot-back behind, and a slot-back leaves no entry
+  // of its class
+  for (genvar entry = 0; entry < DryEntries; entry++) begin : g_dry_check
+    `MTC_ASSERT(DryClearedOnRefill,
+                refill_i |=> !(dry_valid_q[entry] && dry_class_q[entry] == $past(refill_class_i)),
+                clk_i, rst_ni)
+  end
   `MTC_ASSERT(PendingSlotFree, locked_demote |-> pending_free_found, clk_i, rst_ni)
   `MTC_ASSERT(PageInRange, state_q == SwPeek |-> PageCountW'(page_q) < cfg_i.page_count, clk_i,
               rst_ni)

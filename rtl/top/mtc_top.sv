@@ -161,6 +161,8 @@ module mtc_top
   logic                              meta_free_ready;
   logic                              frame_avail;
   logic                              frame_freed;
+  logic                              slot_freed;
+  logic            [     ClassW-1:0] slot_freed_class;
   logic            [FrameCountW-1:0] free_frames;
   alloc_cmd_t                        alloc_cmd;
   alloc_cmd_done_t                   alloc_cmd_done;
@@ -330,22 +332,24 @@ module mtc_top
 
   // Allocator
   mtc_alloc u_alloc (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .cfg_i        (cfg),
-      .req_i        (alloc_req),
-      .req_ready_o  (alloc_req_ready),
-      .rsp_o        (alloc_rsp),
-      .free_i       (alloc_free),
-      .free_ready_o (alloc_free_ready),
-      .frame_avail_o(frame_avail),
-      .frame_freed_o(frame_freed),
-      .free_frames_o(free_frames),
-      .cmd_i        (alloc_cmd),
-      .cmd_done_o   (alloc_cmd_done),
-      .near_req_o   (near_src_req[NearSrcAlloc]),
-      .near_rsp_i   (near_src_rsp[NearSrcAlloc]),
-      .err_o        (err_reports[ErrSrcAlloc])
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .req_i             (alloc_req),
+      .req_ready_o       (alloc_req_ready),
+      .rsp_o             (alloc_rsp),
+      .free_i            (alloc_free),
+      .free_ready_o      (alloc_free_ready),
+      .frame_avail_o     (frame_avail),
+      .frame_freed_o     (frame_freed),
+      .slot_freed_o      (slot_freed),
+      .slot_freed_class_o(slot_freed_class),
+      .free_frames_o     (free_frames),
+      .cmd_i             (alloc_cmd),
+      .cmd_done_o        (alloc_cmd_done),
+      .near_req_o        (near_src_req[NearSrcAlloc]),
+      .near_rsp_i        (near_src_rsp[NearSrcAlloc]),
+      .err_o             (err_reports[ErrSrcAlloc])
   );
 
   // Migration engine
@@ -364,6 +368,8 @@ module mtc_top
       .alloc_req_o         (alloc_req),
       .alloc_req_ready_i   (alloc_req_ready),
       .alloc_rsp_i         (alloc_rsp),
+      .slot_freed_i        (slot_freed),
+      .slot_freed_class_i  (slot_freed_class),
       .alloc_free_o        (alloc_free),
       .alloc_free_ready_i  (alloc_free_ready),
       .free_frames_i       (free_frames),

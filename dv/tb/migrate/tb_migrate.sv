@@ -46,6 +46,8 @@ module tb_migrate;
   alloc_rsp_t                      alloc_rsp;
   alloc_free_t                     alloc_free;
   logic                            alloc_free_ready;
+  logic                            slot_freed;
+  logic [              ClassW-1:0] slot_freed_class;
   logic          [FrameCountW-1:0] free_frames;
   drain_query_t                    drain_query;
   logic                            drain_busy;
@@ -90,6 +92,8 @@ module tb_migrate;
       .alloc_req_o         (alloc_req),
       .alloc_req_ready_i   (alloc_req_ready),
       .alloc_rsp_i         (alloc_rsp),
+      .slot_freed_i        (slot_freed),
+      .slot_freed_class_i  (slot_freed_class),
       .alloc_free_o        (alloc_free),
       .alloc_free_ready_i  (alloc_free_ready),
       .free_frames_i       (free_frames),
@@ -410,6 +414,8 @@ module tb_migrate;
     alloc_rsp        <= '0;
     alloc_req_ready  <= ($urandom_range(99) < 70);
     alloc_free_ready <= ($urandom_range(99) < 70);
+    slot_freed       <= rst_n && alloc_free.valid && alloc_free_ready && alloc_free.size_class != 0;
+    slot_freed_class <= alloc_free.size_class;
     if (rst_n && alloc_req.valid && alloc_req_ready) begin
       alloc_rsp_t answer;
       answer = '0;
