@@ -170,6 +170,10 @@ in flight. To avoid a race, the prefetch compare then sees every slot that is
 about to land in the prefetch.
 
 ``frame_freed_o`` pulses when a frame has passed its check and is free again.
+``slot_freed_o`` does the same for a slot of classes 1 to 7 and gives its
+class on ``slot_freed_class_o``. From the cycle after the pulse a request of
+that class is not answered empty, which the migration sweep relies on to keep
+its dry page table in step with the allocator.
 ``free_frames_o`` counts the class-0 frames in the prefetch, in the ring, on
 their way from the ring or the bump pointer into the prefetch, on their way
 to the ring, and above the bump pointer. A frame freed into the prefetch is

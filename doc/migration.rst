@@ -287,9 +287,9 @@ number and its class. A demotion that ends at ``EMPTY_RING`` enters its page
 while an entry is free, and the sweep does not demote a page that is in the
 table. An entry is removed in these cases:
 
-* a slot of its class is freed to the allocator (by a promotion, an aborted
-  or failed demotion or a ``RELEASE``), which removes every entry of that
-  class,
+* the allocator reports a slot of its class given back (by a promotion, an
+  aborted or failed demotion or a ``RELEASE``), which removes every entry of
+  that class,
 * the sweep finds the page referenced, because a page that was used may pack
   to another class now,
 * the sweep is stopped by ``ENABLE`` or ``MIGRATE_ENABLE``, which empties the
@@ -308,13 +308,32 @@ locked until their unlock, and marks a page that a peek finds referenced. A
 marked page is not entered when its demotion ends at ``EMPTY_RING`` and is
 compressed again on the next turn.
 
-A free that reaches the allocator while a request of the same class is being
-answered may not be counted in that answer. The sweep therefore applies a
-freed slot to the table three cycles late, so it always removes a page
-entered by such an answer. With more than 16 dry pages the pages left out
-are tried again each time the hand reaches them, as without the table. The
-table only decides which pages the sweep picks. A started demotion ends as
-before.
+A freed slot spends some cycles in the allocator's free checks before a
+request of its class can see it, and that time depends on the traffic. An
+empty answer can therefore come after the slot was freed and be reported
+after the class was cleared. We order the two events with a slot-back count
+per class in the sweep instead of a delay:
+
+* the allocator reports a slot of classes 1 to 7 (``slot_freed_o``) when the
+  slot retires from its checks, which is the point from which a request of
+  the class no longer gets an empty answer,
+* every report clears the entries of its class at once and adds one to the
+  class's 4-bit count,
+* the count of the class is taken with the allocator's empty answer and
+  travels with the dry report, and the page is entered only if the count has
+  not moved since (and no report of the class arrives in that cycle).
+
+For example, if a promotion's class-1 slot retires in the cycle the
+allocator decides a class-1 demotion is empty, the report arrives after the
+answer is taken, the counts differ and the page stays out of the table.
+The dry report follows the answer by one cycle, so at most one slot-back can
+fall in between, which the assertion ``DryReportRecent`` checks. The
+assertion ``DryClearedOnRefill`` checks that no entry of a class is left the
+cycle after its slot-back.
+
+With more than 16 dry pages the pages left out are tried again each time the
+hand reaches them, as without the table. The table only decides which pages
+the sweep picks. A started demotion ends as before.
 
 While all three background jobs are busy, the hand stays on the candidate it
 has found and peeks it again when a job ends. If it moved on, the candidates
