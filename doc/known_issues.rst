@@ -49,32 +49,9 @@ Missed targets
 Failing tests
 -------------
 
-One test of ``dv/tests.list`` is marked known, and one proof of
-``dv/formal/proofs.list``, the allocator's slot rule (see the allocator slot
+No test of ``dv/tests.list`` is marked known. The only known failure is the
+allocator's slot rule in ``dv/formal/proofs.list`` (see the allocator slot
 proof under open weaknesses).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top_review3_dry_free_race``
-     - In round 7 of seed 1 the class-1 slot freed by a promotion stays
-       unused for 40,000 cycles, so the dry page of that class is never
-       compressed again. The test moves the promotion towards the point
-       where the free just misses the dry page's empty answer, and with the
-       near-port arbiter's registered grants the metadata and allocator near
-       reads leave a cycle later, which puts that point on a round of seed 1.
-       Over seeds 1 to 6 with ``+first_delay=150`` and ``170``, the RTL
-       before that change fails 3 of the 12 runs (seed 2 and 3 at 150, seed
-       5 at 170) and the current RTL also 3 (seed 1 and 2 at 150, seed 5 at
-       170), so the lost update is in the dry-page bookkeeping of the
-       migration sweep and the allocator, not in the arbiter. The sweep
-       clears a dry class three cycles after a slot of it is freed. With that
-       delay raised to 16 cycles, seeds 1 and 2 pass, which points at a free
-       that stays in flight in the allocator for longer. The delay has not
-       been changed, because that bound has not been worked out.
 
 Failing timing paths
 --------------------
