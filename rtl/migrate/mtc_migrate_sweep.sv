@@ -402,18 +402,20 @@ module mtc_migrate_sweep
               clk_i, rst_ni)
   `MTC_ASSERT(MissSlotFree, missed |-> !miss_full, clk_i, rst_ni)
   `MTC_ASSERT(DryPageOnce, $onehot0(dry_hit), clk_i, rst_ni)
+
+  // A report is at most one slot-back behind, and a slot-back leaves no entry
+  // of its class
   `MTC_ASSERT(
       DryReportRecent,
       dry_i |-> RefillGenW'(refill_generation_q[dry_class_i] - dry_generation_i) <= RefillGenW'(1),
       clk_i, rst_ni)
 
-  // A report is at most one slot-back behind, and a slot-back leaves no entry
-  // of its class
   for (genvar entry = 0; entry < DryEntries; entry++) begin : g_dry_check
     `MTC_ASSERT(DryClearedOnRefill,
                 refill_i |=> !(dry_valid_q[entry] && dry_class_q[entry] == $past(refill_class_i)),
                 clk_i, rst_ni)
   end
+
   `MTC_ASSERT(PendingSlotFree, locked_demote |-> pending_free_found, clk_i, rst_ni)
   `MTC_ASSERT(PageInRange, state_q == SwPeek |-> PageCountW'(page_q) < cfg_i.page_count, clk_i,
               rst_ni)
