@@ -301,7 +301,10 @@ Open weaknesses
        (R6-7), which is fixed by the save guard. The review did not test the cycle in which a ``CTRL`` write
        reaches the host port, because the specification does not give it. The
        host port's registered replays and forwarded lines and its staged line
-       compare came later and have not been reviewed.
+       compare, the
+       near-port arbiter's registered grants, the slot-back count of the dry
+       page table, the save guard and the turn order of zero fills came later
+       and have not been reviewed.
    * - Allocator slot proof run time
      - The slot rule and the invariant on the watched slot's holders are
        proved unbounded by k-induction over 1 step with smtbmc bitwuzla, in

@@ -56,6 +56,12 @@ within one round and its decode ends within the stream bound. Frame reads
 of a demotion still wait behind host traffic for up to 32 cycles a burst,
 except while free frames are short.
 
+The decoded lines of the current decode and the 64 zero lines of a zero fill
+take turns on the engine's frame write path. Zero fills of different job
+slots are served in turn after the last one served, so a burst of zero fills
+on two slots cannot hold off a third slot until its watchdog fires
+(``top_review4_init_after_traffic`` ran into this with a fixed order).
+
 A demand promotion or serve job that waits for a stream buffer, or holds
 one while a background promotion decodes ahead of it, preempts that
 background promotion. Its decode is aborted, its frame is freed, the page

@@ -36,18 +36,23 @@ module mtc_migrate_frame_writer
   logic [ Jobs-1:0] zero_done_q;
   logic             zero_found;
   logic [ JobW-1:0] zero_pick;
+  logic [ JobW-1:0] zero_candidate;
   logic             zero_valid;
   logic             pick_zero;
   logic             zero_fire;
   logic             zero_stop;
 
+  // Zero fills take turns after the last one served. A fixed order let two
+  // job slots that kept starting zero fills hold off the other two until
+  // their watchdogs fired.
   always_comb begin
     zero_found = 1'b0;
     zero_pick  = '0;
-    for (int j = Jobs - 1; j >= 0; j--) begin
-      if (ctl_i[j].zero_req && !zero_done_q[j]) begin
+    for (int step = Jobs; step >= 1; step--) begin
+      zero_candidate = zero_job_q + JobW'(step);
+      if (ctl_i[zero_candidate].zero_req && !zero_done_q[zero_candidate]) begin
         zero_found = 1'b1;
-        zero_pick  = JobW'(j);
+        zero_pick  = zero_candidate;
       end
     end
   end
@@ -96,6 +101,7 @@ module mtc_migrate_frame_writer
 
   assign zero_done_o = zero_done_q;
 
+  `MTC_ASSERT_INIT(JobsFillJobWidth, Jobs == 2 ** JobW)
   `MTC_ASSERT(ZeroOwnerHasFrame, zero_active_q |-> ctl_i[zero_job_q].frame_valid, clk_i, rst_ni)
   `MTC_ASSERT(LineOwnerHasFrame, line_valid_i |-> ctl_i[line_job_i].frame_valid, clk_i, rst_ni)
 endmodule
