@@ -1,3 +1,4 @@
+#include "mtc_regs.h"
 #include "tests.h"
 
 HostTxnPtr random_txn(Rng& rng, uint64_t page, const TrafficOptions& options) {
@@ -79,4 +80,14 @@ void print_stats(Bench& bench, const char* name) {
           (unsigned long long)bench.near.stats.writes, (unsigned long long)bench.far.stats.reads,
           (unsigned long long)bench.far.stats.writes, (unsigned long long)bench.cycle,
           (unsigned long long)s.same_cycle);
+}
+
+// A low watermark above the free frames makes the sweep demote every page it finds cold
+void sweep_demoting(Bench& bench, uint32_t low_watermark) {
+  bench.enable(true, true);
+  bench.apb_write(MTC_LOW_WATERMARK, low_watermark);
+  bench.apb_write(MTC_HIGH_WATERMARK, 300);
+  bench.apb_write(MTC_SWEEP_INTERVAL, 4);
+  bench.apb_write(MTC_BW_BYTES, 0x10000);
+  bench.apb_write(MTC_BW_BURST, 0x10000);
 }

@@ -35,3 +35,4 @@ void preload_near_range(Bench& bench, uint64_t first_page, unsigned count);
 std::vector<Page>& corpus_pages();
 std::shared_ptr<PageBytes> corpus_page(PageClass kind, unsigned index);
 void print_stats(Bench& bench, const char* name);
+void sweep_demoting(Bench& bench, uint32_t low_watermark);

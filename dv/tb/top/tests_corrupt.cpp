@@ -735,16 +735,6 @@ void CorruptionRun::check_quarantined() {
   tb_note("corrupt_random: %zu pages with reported errors are QUARANTINED in the table", pages.size());
 }
 
-// The low watermark sits above the free frames, so the sweep demotes every page it finds cold
-void migration_on(Bench& bench) {
-  bench.enable(true, true);
-  bench.apb_write(MTC_LOW_WATERMARK, 400);
-  bench.apb_write(MTC_HIGH_WATERMARK, 300);
-  bench.apb_write(MTC_SWEEP_INTERVAL, 4);
-  bench.apb_write(MTC_BW_BYTES, 0x10000);
-  bench.apb_write(MTC_BW_BURST, 0x10000);
-}
-
 }  // namespace
 
 // Entry, far-beat and near-response corruption under host traffic and the sweep
@@ -758,7 +748,7 @@ TOP_TEST(corrupt_random) {
   run.setup();
   run.attach();
   bench.start(true);
-  migration_on(bench);
+  sweep_demoting(bench, 400);
   run.injecting = true;
 
   for (unsigned round = 0; round < rounds; round++) {
@@ -776,7 +766,7 @@ TOP_TEST(corrupt_random) {
       bench.run(20000);
       bench.audit();
       run.pop_log(0);
-      migration_on(bench);
+      sweep_demoting(bench, 400);
     }
   }
 

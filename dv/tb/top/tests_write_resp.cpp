@@ -648,15 +648,6 @@ void WriteRespRun::check_table() {
           retired_frames.size(), retired_sectors.size());
 }
 
-void sweep_on(Bench& bench) {
-  bench.enable(true, true);
-  bench.apb_write(MTC_LOW_WATERMARK, 500);
-  bench.apb_write(MTC_HIGH_WATERMARK, 300);
-  bench.apb_write(MTC_SWEEP_INTERVAL, 4);
-  bench.apb_write(MTC_BW_BYTES, 0x10000);
-  bench.apb_write(MTC_BW_BURST, 0x10000);
-}
-
 }  // namespace
 
 // SLVERR and DECERR on write responses of both tiers under host traffic and the sweep
@@ -670,7 +661,7 @@ TOP_TEST(corrupt_write_resp) {
   run.setup();
   run.attach();
   bench.start(true);
-  sweep_on(bench);
+  sweep_demoting(bench, 500);
   run.injecting = true;
 
   for (unsigned round = 0; round < rounds; round++) {
@@ -697,12 +688,12 @@ TOP_TEST(corrupt_write_resp) {
       bench.run(20000);
       bench.audit();
       run.pop_log();
-      sweep_on(bench);
+      sweep_demoting(bench, 500);
       bench.apb_write(MTC_HIGH_WATERMARK, layout.frame_count);
       bench.apb_write(MTC_LOW_WATERMARK, 0);
       run.touch_all();
       run.pop_log();
-      sweep_on(bench);
+      sweep_demoting(bench, 500);
     }
   }
 

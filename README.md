@@ -142,10 +142,14 @@ in registers loaded only at allocation (the tracker entries). With
 on its own, which also keeps ABC's speed script on netlists of a size it
 handles.
 
-The whole block, synthesized by `make synth` from the RTL before the last
-two migration fixes (the far wait of a timed-out demotion and the sweep's
-wait for a job slot), took 74 minutes on a machine shared with a CI run, 54
-of them in ABC.
+The whole block, synthesized by `make synth` from an earlier RTL, took 74
+minutes on a machine shared with a CI run, 54 of them in ABC. That RTL
+predates the timing fixes of the reset synchronizer, the host port, the
+metadata readys, the compressor flush and the near-port arbiter, and the
+save guard, the dry page count and the zero fill turns. A run on a later
+revision was stopped after 2 hours still in ABC on a machine loaded with
+layout and gate-level runs, so the whole block has no figures of the current
+RTL. The unit rows below are newer.
 
 | Design | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
