@@ -193,17 +193,16 @@ Open weaknesses
        per read to one per failed line.
    * - Far-page latency margin
      - The last line of an ``LZ4_compress_default`` page returns its first
-       beat at most 409 cycles after AR with a metadata miss (median 407)
+       beat at most 410 cycles after AR with a metadata miss (median 408)
        and 342 with a hit, against 420 (``make test``,
        ``top_perf_far_latency``). On the 16 densest ELF pages (520 to 725
-       sequences) the miss takes at most 410 cycles and the hit 343
-       (``top_perf_far_latency_dense``). The slowest miss spends 66 cycles to
+       sequences) the miss takes at most 411 cycles and the hit 343
+       (``top_perf_far_latency_dense``). The slowest miss spends 67 cycles to
        the fill, 8 to the far AR, 61 to the first far beat, 272 from there to
-       the frame write of line 63 and 3 to R, so the margin is 10 cycles. One
-       of those 3 cycles is the host port's register for forwarded lines, and
-       the fill read waits one cycle for the near-port arbiter's registered
-       grant. The
-       decoder needs 256 cycles at 16 bytes a cycle and took at most 270
+       the frame write of line 63 and 2 to R, so the margin is 10 cycles (9 on
+       the densest pages). The host
+       port's register for forwarded lines and the near-port arbiter's
+       registered grant for the fill read each add one cycle. The decoder needs 256 cycles at 16 bytes a cycle and took at most 270
        from the first beat to the last line, over 509 corpus pages
        (``decomp_latency``) and over the 16 densest pages
        (``decomp_latency_dense``). The corpus is read from the files of the
@@ -216,7 +215,7 @@ Open weaknesses
        three sequences a cycle set that pace, and the executor's fourth
        sequence does not help it. Read at the top level with a metadata miss
        at 60 cycles of near and far latency, the last line of either stream
-       returns 492 cycles after AR (``top_worst_streams``).
+       returns 493 cycles after AR (``top_worst_streams``).
    * - Decoder timing
      - The decoder with four sequences a beat meets 2,500 ps at the ASAP7
        RVT slow corner before placement, with 390 ps to spare and no failing
