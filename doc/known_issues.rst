@@ -372,25 +372,16 @@ Not run
        more than an hour to route on the build machine, and no reduced-size
        build has been made.
    * - Gate-level simulation (``make gates``)
-     - The host test has not passed on a netlist of the whole block. On the
-       synthesis of the block in the README (836,286 cells, from the RTL
-       before the last two migration fixes) it ran in Verilator after the
-       netlist was rewritten onto the cells' Liberty functions. The read of a
-       ZERO page returned zeros, and the first host write then got no B
-       within 20,000 cycles. The bench's near-tier model took the AR, AW and
-       W payloads at the falling edge after their handshake, when the design
-       may already present its next request. Run on the RTL (the bench as
-       top of a Verilator build of ``rtl/mtc.f``, by hand), the same bench
-       stopped on the MSHR assertion ``BeatExpected`` during that first
-       read's fill. With the model fixed it passed on the RTL (355 checks in
-       333 cycles). The netlist has not yet been run with the fixed bench,
-       because a build and run takes about an hour (Verilator 13 min at
-       6.4 GB, C++ 19 min, and 13 cycles per second). A copy of the netlist
-       with one AND2 of the read data path made a NAND2 failed on the first
-       read, as it must. The host test has not been run on a netlist of the
-       current RTL. Verilator reports 385 circular signals (UNOPTFLAT) in the
-       netlist's multi-bit nets, which it settles by iteration. The reset
-       check passed in Icarus on an earlier netlist of the block (870,525
-       cells) and on the unit netlists of ``mtc_near_arb``, ``mtc_ctrl``,
-       ``mtc_migrate`` and ``mtc_alloc`` (``make gates MTC_UNIT=...``), and
-       failed on each with the reset pin held at X, as it must.
+     - ``make gates`` passed on the synthesis of the block in the README
+       (836,286 cells), which is from an earlier RTL. The reset check passed
+       in Icarus, failed with the reset pin held at X as it must, and the host
+       test passed in Verilator (355 checks in 333 cycles) on the netlist
+       rewritten onto the cells' Liberty functions. A copy of that netlist
+       with one AND2 of the read data path made a NAND2 failed the host test
+       on the first read, as it must. The block has not been synthesized from
+       the current RTL, so neither check has run on a netlist of it. Verilator
+       reports 385 circular signals (UNOPTFLAT) in the netlist's multi-bit
+       nets, which it settles by iteration. The unit reset checks passed on
+       the netlists of ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and
+       ``mtc_alloc`` (``make gates MTC_UNIT=...``) and failed on each with the
+       reset pin held at X, as they must.

@@ -218,29 +218,17 @@ about 240 MB each, whose compilers used 3 GB each within five minutes.
 
 | Netlist | Test | Result |
 |---|---|---|
-| `mtc_top`, 870,525 cells | reset check in Icarus | passed, control outputs known in 24 of 24 cycles (compile 2 min 43 s, run 2 min 15 s) |
-| `mtc_top`, 870,525 cells | reset check with the reset pin at X | failed as it must |
-| `mtc_top`, 836,286 cells | host test in Verilator, before the fix of the bench's near model | failed, the read of a ZERO page returned zeros, then the first write got no B within 20,000 cycles (rewrite 28 s, Verilator 13 min at 6.4 GB, C++ 19 min at 0.5 GB, run 25 min at 71 MB) |
-| the same, with the `AND2x2_ASAP7_75t_R` above made a `NAND2x1_ASAP7_75t_R` | host test in Verilator | failed on the first read, with bit 96 of the data set, as it must, and was then stopped |
+| `mtc_top`, 836,286 cells | reset check in Icarus | passed, control outputs known in 24 of 24 cycles (compile 4 min, run 3 min) |
+| `mtc_top`, 836,286 cells | reset check with the reset pin at X | failed as it must |
+| `mtc_top`, 836,286 cells | host test in Verilator | passed, 355 checks in 333 cycles (rewrite 30 s, Verilator and C++ 22 min at 6.2 GB, run 26 s) |
+| the same, with the `AND2x2_ASAP7_75t_R` above made a `NAND2x1_ASAP7_75t_R` | host test in Verilator, with the bench before the fix of its near-tier model, whose first read passed on the clean netlist | failed on the first read, with bit 96 of the data set, as it must, and was then stopped |
 | `mtc_near_arb`, `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` | unit reset check in Icarus | passed (10, 6, 29 and 13 control terms), and the X-reset runs failed as they must |
 
-The bench's near-tier model took the AR, AW and W payloads one falling edge
-after their handshake, which the design sees as beats for the wrong request.
-That is the likely cause of the missing B. The same bench stopped on an MSHR
-assertion when run on the RTL, and with the model fixed it passed there (355
-checks in 333 cycles, the bench as top of a Verilator build of `rtl/mtc.f`,
-run by hand with `+verilator+rand+reset+0`). With random initial values the
-RTL run stops at the first edge on the host's `EnabledOutOfReset` assertion,
-because the reset synchronizer starts deasserted until that edge. The netlist
-has not yet been run with the fixed bench.
-
-The 870,525-cell netlist is from the RTL before the latest host, migration,
-compressor and allocator changes. The 836,286-cell netlist is the one in the
-synthesis table above, and the fault was planted in a copy of it outside the
-repository. Neither is from the current RTL, and the host test has not been
-run on a netlist of the current RTL. The Verilator figures are wall times on
-a machine shared with synthesis and layout runs, measured on the steps of
-`make gates`.
+The whole `make gates` run took 32 minutes on a machine shared with a layout
+and a CI run. The netlist is the whole-block synthesis in the table above, from
+an earlier RTL, and the planted fault was applied to a copy of it outside the
+repository. The block has not been synthesized from the current RTL, so the
+gate-level checks have not run on a netlist of it.
 
 `make pnr` runs the whole stock flow and reports setup and hold slack of the
 routed design at both corners, router DRC violations, unrouted nets and any
