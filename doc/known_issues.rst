@@ -16,20 +16,21 @@ Missed targets
    * - Item
      - Reason and best figure
    * - CI run time
-     - A full ``.ci/run`` on a clean clone took 49 minutes on an 8-core
-       machine that was also running a synthesis, against the half hour CI
-       aims at. Most of it is the two builds of the top-level bench (plain
-       and with coverage), the top-level tests and the 30 mutant builds of
-       the unit benches. The four allocator slot proofs, added since, took 47
-       minutes together when run one at a time, and ``make formal`` spreads
-       them over two jobs. The ``host`` proof at 12 cycles takes about 9
-       minutes, against 4 at 8 cycles.
+     - A full ``.ci/run`` on a clean clone took 45 minutes (2,702 s) on an
+       8-core machine that was also running a layout, against the half hour
+       CI aims at. Lint, elab, test and formal took 25 minutes together, and
+       coverage and mutants, which run side by side, the other 20. The
+       longest proofs are the allocator's slot runs (``alloc_slot_mixed``
+       1,137 s, ``alloc`` 837 s) and the ``host`` proof at 12 cycles (550 s),
+       three at a time beside the test builds. Most of the rest is the two
+       builds of the top-level bench (plain and with coverage), the top-level
+       tests and the 30 mutant builds of the unit benches.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 600 cycles (``make test``, ``top_perf_far_latency``). No target
        is set for it.
    * - Cover points
-     - ``make coverage`` reaches 98.9% of the RTL's lines and 98.5% of its
+     - ``make coverage`` reaches 99.0% of the RTL's lines and 98.6% of its
        branches over the whole test list, above the 90% target, with no
        exclusion, and 130 of the 134 cover bins of ``dv/cover/mtc_cover.sv``.
        The cover points count only once the first reset has been released.
@@ -355,22 +356,25 @@ Not run
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit.
        ``mtc_near_arb`` (on a 186 um die sized for its 6,192 port bits) was
-       placed, clock-tree synthesized and globally routed. Its detailed routing
-       was stopped at 30% of the first pass, after 14 minutes, because the
-       router had reached 14.5 GB and was still growing on a shared 24 GB
-       machine. It met setup at WC and hold at BC after CTS (+4.6 and +0.2 ps)
-       and after global routing (+0.5 and +2.7 ps, from the flow's own stage
-       reports, because ``syn/report.py --layout`` needs the routed database).
-       Its worst path after global routing is the host's ARVALID to the AR
-       payload, so detailed routing may still push it below zero. ``mtc_ctrl``
-       was placed and clock-tree synthesized and stopped in global routing,
-       which could not finish in the time left on a shared machine. After CTS
-       it met setup by 134 ps at WC and hold at BC. No unit has been routed to
+       placed, clock-tree synthesized and globally routed, and met setup at WC
+       and hold at BC after CTS (+4.6 and +0.2 ps) and after global routing
+       (+0.5 and +2.7 ps, from the flow's own stage reports, because
+       ``syn/report.py --layout`` needs the routed database). Its detailed
+       routing was stopped twice for memory, at 30% of the first pass at
+       14.5 GB and, resumed from the global route, at 10% with 7 GB when the
+       shared 24 GB machine had less than 1.2 GB left. The router grows by
+       3 to 5 GB with every tenth of this die, so the unit cannot be routed
+       on the build machine as it is sized. ``mtc_ctrl`` (RTL before the save
+       guard) met setup by 7.3 ps and hold by 0.0 ps in the flow's CTS report, and
+       its detailed routing left 10,406 violations after the first pass
+       and 1,369 after the second and was still running when this was
+       written. No unit has been routed to
        the end, so there is no router DRC figure and no slack after routing.
-       ``mtc_migrate``, ``mtc_alloc``, ``mtc_comp``, ``mtc_decomp``,
-       ``mtc_host`` and ``mtc_meta`` have not been laid out, because each needs
-       more than an hour to route on the build machine, and no reduced-size
-       build has been made.
+       ``mtc_migrate`` was stopped after global placement (40 minutes) to
+       leave the machine to the others. ``mtc_alloc``, ``mtc_comp``,
+       ``mtc_decomp``, ``mtc_host`` and ``mtc_meta`` have not been laid out,
+       because each needs more than an hour to route on the build machine,
+       and no reduced-size build has been made.
    * - Gate-level simulation (``make gates``)
      - ``make gates`` passed on the synthesis of the block in the README
        (836,286 cells), which is from an earlier RTL. The reset check passed

@@ -89,7 +89,7 @@ of the RTL and runs its test. Outside CI: `make model` (rumur), `make fuzz`
 `make soak` runs the random corruption test on `SOAK_SEEDS` seeds from
 `SOAK_FIRST`, each for `SOAK_ROUNDS` rounds of traffic.
 
-A full `.ci/run` took 49 minutes on an 8-core machine shared with a synthesis run, against the half hour it aims at.
+A full `.ci/run` on a clean clone took 45 minutes (lint, elab, test and formal 25 of them) on an 8-core machine shared with a layout run, against the half hour it aims at.
 
 The testbench needs Verilator 5, liblz4 and zlib (Debian packages
 `liblz4-dev` and `zlib1g-dev`). The models need the Debian package `rumur`.
@@ -111,7 +111,7 @@ the requirements.
 | Fuzzed streams, CI subset | as above | 40,000 with 0 failures, 99.948% agreement | `make test` (`decomp_fuzz_subset`) |
 | Protocol models | complete with no error | both complete with no error, in seconds | `make model` |
 | Formal proofs (arbiter, FIFO, free path, lock table, job bound, job ownership, host ordering and hazards, allocator slot rule) | proved | six proved unbounded (PDR or k-induction), host port proved to 12 cycles at full size (525 s), the allocator's five helper proofs and its slot rule unbounded (k-induction over 1 step, smtbmc bitwuzla), the slot rule in four runs of 248 to 1,294 s, within the 1,800 s proof time-out | `make formal` (the host proof at 12 cycles and the four slot runs timed one at a time) |
-| Coverage over the whole test list | 90% of lines and branches, every cover point hit | 98.9% of lines, 98.5% of branches, 130 of 134 cover bins (the 4 not hit are listed in the known issues) | `make coverage` |
+| Coverage over the whole test list | 90% of lines and branches, every cover point hit | 99.0% of lines, 98.6% of branches, 130 of 134 cover bins (the 4 not hit are listed in the known issues) | `make coverage` |
 | Mutants | every row killed, at most two waived | 27 of 30 killed, 2 waived, 1 proved equivalent | `make mutants` |
 
 The corpus is built from the ELF files and Python sources of the machine
@@ -244,19 +244,33 @@ that no package constant scales.
 
 | Unit | Cells | Die (um) | Last step | Worst setup, WC (ps) | Worst hold, BC (ps) | Router DRC | Every net routed |
 |---|---|---|---|---|---|---|---|
-| `mtc_near_arb` | 6,609 | 186 x 186 | detailed routing, stopped at 30% of its first pass | +0.5 after global routing, +4.6 after CTS | +2.7 after global routing, +0.2 after CTS | not reached | not reached |
-| `mtc_ctrl` | 36,003 | 112 x 112 | global routing, stopped | +134 after CTS | 0.0 after CTS | not reached | not reached |
+| `mtc_near_arb` | 6,609 | 186 x 186 | detailed routing, stopped twice for memory (at 30% of the first pass at 14.5 GB, and at 10% at 7 GB when the machine had less than 1.2 GB left) | +0.5 after global routing, +4.6 after CTS | +2.7 after global routing, +0.2 after CTS | not reached | not reached |
+| `mtc_ctrl` (RTL before the save guard) | 36,852 | 112 x 112 | detailed routing, still running when this was written | +7.3 after CTS | 0.0 after CTS | 10,406 after the first pass, 1,369 after the second | not reached |
 
-No unit was routed to the end (`make pnr MTC_UNIT=...`). The `mtc_near_arb`
-row is from the arbiter with registered grants, read from the flow's stage
-reports after CTS and global routing, because `syn/report.py --layout` needs
-the routed database. Its detailed routing was stopped at 30% of the first
-pass, after 14 minutes, because the router had reached 14.5 GB and grew by
-about 3 GB with every tenth of the die on a shared 24 GB machine. The worst
-setup path after global routing runs from the host's ARVALID to the AR
-payload. The `mtc_ctrl` run could not finish global routing
-in the time left on a shared machine. `mtc_migrate`, `mtc_alloc`, `mtc_comp`,
-`mtc_decomp`, `mtc_host` and `mtc_meta` have not been laid out.
+No unit was routed to the end (`make pnr MTC_UNIT=...`). The figures are
+read from the flow's stage reports after CTS and global routing, because
+`syn/report.py --layout` needs the routed database. The `mtc_near_arb` row is
+from the arbiter with registered grants, whose worst setup path after global
+routing runs from the host's ARVALID to the AR payload. Its router grows by 3
+to 5 GB with every tenth of the 186 um die, more than the 24 GB build machine
+holds. The `mtc_ctrl` router took 86 minutes for its first two passes and was
+still running when this was written, so its violations are not final. `mtc_migrate` was stopped after global placement (40
+minutes) to leave the machine to the other runs, and `mtc_alloc`,
+`mtc_comp`, `mtc_decomp`, `mtc_host` and `mtc_meta` have not been laid out.
+
+## Release status
+
+Release 1.0 has not been declared. Every feature of the requirements is in
+the RTL and runs at the top level, every target that `make test` measures is
+met, and no known data corruption or hang is open (`doc/known_issues.rst`).
+The sign-off of the layout and of the netlist is not complete:
+
+- No unit has been routed to the end by `make pnr`, so there is no router
+  DRC figure and no slack after routing (see the layout table above).
+- The gate-level checks of `make gates` passed on a whole-block netlist of an
+  earlier RTL, and the whole block has not been synthesized from the current
+  RTL.
+- The CI run takes longer than the half hour it aims at.
 
 ## Packages
 
