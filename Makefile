@@ -89,11 +89,20 @@ synth-units:
 	  $(MAKE) synth MTC_UNIT=$$unit FLOW_WORK=/tmp/mtc-flow-$$unit || status=1; \
 	done; exit $$status
 
+# PNR_STOP=cts stops after clock tree synthesis and times the placed design
+# with placement parasitics, for units too large to route at full size
+PNR_STOP ?=
 pnr:
 	mkdir -p $(FLOW_WORK)
+ifeq ($(PNR_STOP),cts)
+	TMPDIR=/tmp $(FLOW_MAKE) cts
+	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/cts_sta.tcl > $(FLOW_WORK)/cts_sta.log 2>&1
+	python3 syn/report.py --placed $(FLOW_WORK)
+else
 	TMPDIR=/tmp $(FLOW_MAKE)
 	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl > $(FLOW_WORK)/pnr_sta.log 2>&1
 	python3 syn/report.py --layout $(FLOW_WORK)
+endif
 
 # The netlist of make synth with the ASAP7 cell models. Icarus starts it from
 # X and checks that every control output is known through reset, then again

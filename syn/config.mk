@@ -38,11 +38,19 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 # A unit with more port bits than a 40% die edge can hold is given a square
 # die instead, with 0.12 um of edge per port bit. The pin placer keeps two M4
 # or M5 tracks between pins, about 0.096 um, and we add a quarter for routing.
+# The arbiter's pins go on two layers each way, which halves its die edge,
+# because its router ran out of memory on the mostly empty die of one layer.
 MTC_PORT_BITS_mtc_near_arb = 6192
 MTC_PORT_BITS_mtc_migrate = 6396
+MTC_PIN_LAYERS_mtc_near_arb = 2
 MTC_PORT_BITS := $(MTC_PORT_BITS_$(MTC_UNIT))
+MTC_PIN_LAYERS := $(or $(MTC_PIN_LAYERS_$(MTC_UNIT)),1)
+ifeq ($(MTC_PIN_LAYERS),2)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
 ifneq ($(MTC_PORT_BITS),)
-MTC_DIE_SIDE := $(shell echo $$(( $(MTC_PORT_BITS) * 3 / 100 + 1 )))
+MTC_DIE_SIDE := $(shell echo $$(( $(MTC_PORT_BITS) * 3 / (100 * $(MTC_PIN_LAYERS)) + 1 )))
 export DIE_AREA = 0 0 $(MTC_DIE_SIDE) $(MTC_DIE_SIDE)
 MTC_CORE_EDGE := $(shell echo $$(( $(MTC_DIE_SIDE) - 2 )))
 export CORE_AREA = 2 2 $(MTC_CORE_EDGE) $(MTC_CORE_EDGE)

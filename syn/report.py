@@ -103,6 +103,18 @@ def read_layout(folder):
     return slacks, violations, unrouted
 
 
+def read_placed(folder):
+    path = folder / "cts_timing.txt"
+    if not path.exists():
+        fail(f"missing {path}")
+    text = path.read_text()
+    setup = re.search(r"worst slack max (-?[\d.]+)", text)
+    hold = re.search(r"worst slack min (-?[\d.]+)", text)
+    if not setup or not hold:
+        fail(f"no slack figures in {path}")
+    return float(setup.group(1)), float(hold.group(1))
+
+
 def port_bits(netlist, design):
     text = netlist.read_text()
     match = re.search(rf"^module {re.escape(design)}\b.*?^endmodule", text, re.S | re.M)
@@ -155,6 +167,8 @@ def main():
     parser.add_argument("work", nargs="+")
     parser.add_argument("--layout", action="store_true",
                         help="report the routed design instead of the synthesized one")
+    parser.add_argument("--placed", action="store_true",
+                        help="report the design after clock tree synthesis")
     parser.add_argument("--paths", type=int, default=10,
                         help="worst path groups listed per design")
     args = parser.parse_args()
@@ -175,6 +189,15 @@ def main():
                 print(f"{folder.parent.name}: {figures}  DRC {violations}  {state}")
                 bad |= violations > 0 or unrouted
                 bad |= any(min(pair) < 0 for pair in slacks.values())
+        sys.exit(1 if bad else 0)
+
+    if args.placed:
+        bad = False
+        for work in args.work:
+            for folder in design_folders(work):
+                setup, hold = read_placed(folder)
+                print(f"{folder.parent.name}: after CTS, WC setup {setup:.1f} BC hold {hold:.1f}")
+                bad |= min(setup, hold) < 0
         sys.exit(1 if bad else 0)
 
     rows = []
