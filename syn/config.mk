@@ -11,6 +11,14 @@ export VERILOG_INCLUDE_DIRS = $(MTC_ROOT)/rtl/common
 export VERILOG_DEFINES = -D SYNTHESIS
 export SDC_FILE = $(MTC_ROOT)/syn/constraints.sdc
 
+# MTC_REDUCED=1 lays out the reduced configuration of syn/reduced.mk. Each
+# unit takes the counts it has, and slang ignores the others.
+MTC_REDUCED ?= 0
+ifeq ($(MTC_REDUCED),1)
+include $(MTC_ROOT)/syn/reduced.mk
+export VERILOG_TOP_PARAMS = $(subst =, ,$(MTC_REDUCED_PARAMS))
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
