@@ -58,11 +58,11 @@ module mtc_ram_1r1w #(
               .wclk     (clk_i),
               .rclk     (clk_i),
               .wen_in   (write_i && (write_row == RowW'(row))),
-              .waddr_in (write_addr_i[MacroAddrW-1:0]),
+              .waddr_in (MacroAddrW'(write_addr_i)),
               .wdata_in (write_wide[column*MacroWidth+:MacroWidth]),
               .wmask_in ({MacroWidth{1'b1}}),
               .ren_in   (read_i && (read_row == RowW'(row))),
-              .raddr_in (read_addr_i[MacroAddrW-1:0]),
+              .raddr_in (MacroAddrW'(read_addr_i)),
               .rdata_out(row_data[row][column*MacroWidth+:MacroWidth])
           );
         end else begin : g_shallow
@@ -70,11 +70,11 @@ module mtc_ram_1r1w #(
               .wclk     (clk_i),
               .rclk     (clk_i),
               .wen_in   (write_i && (write_row == RowW'(row))),
-              .waddr_in (write_addr_i[MacroAddrW-1:0]),
+              .waddr_in (MacroAddrW'(write_addr_i)),
               .wdata_in (write_wide[column*MacroWidth+:MacroWidth]),
               .wmask_in ({MacroWidth{1'b1}}),
               .ren_in   (read_i && (read_row == RowW'(row))),
-              .raddr_in (read_addr_i[MacroAddrW-1:0]),
+              .raddr_in (MacroAddrW'(read_addr_i)),
               .rdata_out(row_data[row][column*MacroWidth+:MacroWidth])
           );
         end
