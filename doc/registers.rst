@@ -331,8 +331,14 @@ Every error report from the host port, the metadata unit, the migration engine
 and the allocator is logged, except corrected metadata errors
 (``ErrMetaCorrected``), which are only counted. Up to four reports can arrive in
 one cycle and all are captured in source order (host, metadata, migration,
-allocator). When the log holds 64 entries, further reports are dropped and
-counted in ``LOG_OVERFLOW``.
+allocator). When the log is full, further reports are dropped and counted in
+``LOG_OVERFLOW``.
+
+The log holds 64 entries. Its size is the ``ErrLogEntries`` parameter of
+``mtc_top`` and ``mtc_ctrl``, which may be set to a power of two from 8 to 64
+for the layout configuration and the reduced test. ``COUNT`` then runs from 0
+to that size. The four banks of the log each hold a quarter of the entries,
+which is why 8 is the smallest size.
 
 Software reads ``LOG_HEAD``, ``LOG_PAGE`` and ``LOG_SYNDROME``, then writes
 ``LOG_POP`` to move to the next entry. ``VALID`` is 0 when the log is empty, and

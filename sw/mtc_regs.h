@@ -77,7 +77,11 @@
 #define MTC_LOG_HEAD_COUNT_MASK   (0x7Fu << MTC_LOG_HEAD_COUNT_SHIFT)
 #define MTC_LOG_HEAD_VALID        (1u << 31)
 #define MTC_LOG_PAGE_MASK         0x07FFFFFFu
+/* Log size of the shipped block. A build with another ErrLogEntries must
+   override it. */
+#ifndef MTC_LOG_ENTRIES
 #define MTC_LOG_ENTRIES           64u
+#endif
 
 #define MTC_SRC_HOST    0u
 #define MTC_SRC_META    1u

@@ -6,7 +6,9 @@
 // after the retry backstop interval.
 module mtc_ctrl
   import mtc_pkg::*;
-(
+#(
+    parameter int unsigned ErrLogEntries = mtc_pkg::ErrLogEntries
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -44,6 +46,15 @@ module mtc_ctrl
     output logic irq_o
 );
   `include "mtc_assert.svh"
+
+  // The log needs four banks of at least two entries, and the COUNT field of
+  // LOG_HEAD must hold a full log
+  localparam bit LogSizeLegal = ErrLogEntries >= 8 && ErrLogEntries <= 64
+      && (ErrLogEntries & (ErrLogEntries - 1)) == 0;
+
+  if (!LogSizeLegal) begin : g_bad_log
+    $error("mtc_ctrl: ErrLogEntries must be a power of two from 8 to 64");
+  end
 
   localparam int unsigned Counters = 18;
   localparam int unsigned ErrorClasses = 10;
@@ -187,7 +198,9 @@ module mtc_ctrl
   logic      [ CounterW-1:0] log_overflow;
   logic                      log_overflow_event;
 
-  mtc_ctrl_log u_log (
+  mtc_ctrl_log #(
+      .ErrLogEntries(ErrLogEntries)
+  ) u_log (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .err_i             (err_q),

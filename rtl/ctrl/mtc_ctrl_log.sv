@@ -1,11 +1,14 @@
 // Error log of the control unit. Up to one report per source arrives each
-// cycle and none may be refused, so the 64 entries are kept in four banks of
-// 16 and consecutive log positions go to consecutive banks. The reports of one
+// cycle and none may be refused, so the entries are kept in four banks (16
+// entries each at the default size) and consecutive log positions go to
+// consecutive banks. The reports of one
 // cycle then land in distinct banks and are all written in that cycle.
 // Reports that find the log full are counted as overflow.
 module mtc_ctrl_log
   import mtc_pkg::*;
-(
+#(
+    parameter int unsigned ErrLogEntries = mtc_pkg::ErrLogEntries
+) (
     input logic                         clk_i,
     input logic                         rst_ni,
     input err_report_t [ErrSources-1:0] err_i,
@@ -29,6 +32,7 @@ module mtc_ctrl_log
   localparam int unsigned BankDepth = ErrLogEntries / Banks;
   localparam int unsigned RowW = $clog2(BankDepth);
   localparam int unsigned PosW = $clog2(ErrLogEntries);
+  localparam int unsigned CountW = $clog2(ErrLogEntries + 1);
   localparam int unsigned RankW = $clog2(ErrSources + 1);
   localparam int unsigned CodeW = $bits(err_code_e);
   localparam int unsigned SourceW = $bits(err_src_e);
@@ -36,7 +40,7 @@ module mtc_ctrl_log
 
   logic [      PosW-1:0]            head_q;
   logic [      PosW-1:0]            tail_q;
-  logic [ LogCountW-1:0]            count_q;
+  logic [    CountW-1:0]            count_q;
   logic [  CounterW-1:0]            overflow_q;
 
   // Rank the reports to be logged
@@ -45,9 +49,9 @@ module mtc_ctrl_log
   logic [ErrSources-1:0]            accepted;
   logic [     RankW-1:0]            logged_total;
   logic [     RankW-1:0]            accepted_total;
-  logic [ LogCountW-1:0]            space;
+  logic [    CountW-1:0]            space;
 
-  assign space = LogCountW'(ErrLogEntries) - count_q;
+  assign space = CountW'(ErrLogEntries) - count_q;
 
   always_comb begin
     logged_total   = '0;
@@ -55,7 +59,7 @@ module mtc_ctrl_log
     for (int unsigned source = 0; source < ErrSources; source++) begin
       logged[source]   = err_i[source].valid && err_i[source].code != ErrMetaCorrected;
       rank[source]     = logged_total;
-      accepted[source] = logged[source] && (LogCountW'(rank[source]) < space);
+      accepted[source] = logged[source] && (CountW'(rank[source]) < space);
       logged_total     = logged_total + RankW'(logged[source]);
       accepted_total   = accepted_total + RankW'(accepted[source]);
     end
@@ -110,7 +114,7 @@ module mtc_ctrl_log
     end else begin
       head_q  <= head_q + PosW'(do_pop);
       tail_q  <= tail_q + PosW'(accepted_total);
-      count_q <= count_q + LogCountW'(accepted_total) - LogCountW'(do_pop);
+      count_q <= count_q + CountW'(accepted_total) - CountW'(do_pop);
     end
   end
 
@@ -136,13 +140,12 @@ module mtc_ctrl_log
 
   assign head_valid_o = count_q != '0;
   assign {head_code_o, head_source_o, head_quarantined_o, head_page_o, head_syndrome_o} = head_entry;
-  assign count_o = count_q;
+  assign count_o = LogCountW'(count_q);
   assign overflow_o = overflow_q;
   assign overflow_event_o = lost;
 
-  `MTC_ASSERT(LogCountInRange, count_q <= LogCountW'(ErrLogEntries), clk_i, rst_ni)
+  `MTC_ASSERT(LogCountInRange, count_q <= CountW'(ErrLogEntries), clk_i, rst_ni)
   `MTC_ASSERT(LogPointersAgree, tail_q == head_q + PosW'(count_q), clk_i, rst_ni)
   `MTC_ASSERT(LogFullOnlyWhenLost,
-              lost |-> count_q + LogCountW'(accepted_total) == LogCountW'(ErrLogEntries), clk_i,
-              rst_ni)
+              lost |-> count_q + CountW'(accepted_total) == CountW'(ErrLogEntries), clk_i, rst_ni)
 endmodule
