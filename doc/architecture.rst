@@ -210,6 +210,62 @@ fill does this, so a cold far read does not pay for a second lookup. A lock
 entry is free only when the migration engine reports the matching job slot
 idle, which includes having no memory response still owed to it.
 
+The pipeline is split over three modules. ``mtc_meta_arbiter`` is stage 0
+and holds the stage 1 register, ``mtc_meta_pipe`` decides stage 1 and
+registers the answers, and ``mtc_meta_release`` queues the frees of release
+commands. The store, the lock table, the MSHRs and the victim buffer have
+their own modules as before.
+
+Metadata unit sizes
+~~~~~~~~~~~~~~~~~~~
+
+The counts of the metadata unit are parameters of ``mtc_meta`` and of
+``mtc_top``, with the defaults below. The defaults are what ships and what
+every test runs. Other values are meant for the layout configuration, the
+formal harnesses and the reduced top-level test, and an illegal value stops
+elaboration with ``$error``.
+
+.. list-table:: Size parameters of the metadata unit
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Legal values
+   * - ``CacheEntries``
+     - 4,096
+     - a power of two from 64 to 4,096 (16 to 1,024 sets)
+   * - ``CacheWays``
+     - 4
+     - 4 only, because the pseudo-LRU tree is written for four ways
+   * - ``Mshrs``
+     - 16
+     - 2 to 16, because a near ID holds four bits of MSHR number
+   * - ``VictimSlots``
+     - 8
+     - 2 to 16, for the same reason
+   * - ``LockEntries``
+     - 4 (one per job slot)
+     - 2 to 4
+
+The set of a page is its low ``log2(CacheEntries / 4)`` bits, and the way
+RAMs keep only the tag bits above them. With 256 entries, for example, the
+set is page bits 5:0, the tag is 21 bits wide, and each way RAM holds 64 rows
+of 141 bits. The RAM wrappers keep arrays of up to 4,096 bits as flops, so
+the flag register files of a reduced cache become flops while its way RAMs
+still map to macros. The fields of the package structs keep their full-size
+widths (a wake-up's ``set`` is the set number zero-extended to 10 bits), and
+every array, pointer and assertion inside the unit follows the parameters.
+
+Lock entry ``i`` belongs to job slot ``i``, so a lock table smaller than the
+number of job slots leaves the higher slots unused, and the limit of three
+background jobs drops to ``LockEntries - 1`` to keep one entry for demand
+work.
+
+Note that the host port matches a set busy wake-up against page bits 9:0.
+With fewer than 1,024 sets a waiter whose page differs from the woken set in
+the bits above the set number hears no wake-up and re-issues after
+``RETRY_BACKSTOP``, which costs time but loses nothing.
+
 Jobs
 ----
 

@@ -32,6 +32,8 @@ rtl/meta/mtc_meta_check.sv
 rtl/meta/mtc_meta_mshr.sv
 rtl/meta/mtc_meta_victim.sv
 rtl/meta/mtc_meta_walker.sv
+rtl/meta/mtc_meta_arbiter.sv
+rtl/meta/mtc_meta_release.sv
 rtl/meta/mtc_meta_pipe.sv
 rtl/meta/mtc_meta.sv
 rtl/decomp/mtc_decomp_pkg.sv

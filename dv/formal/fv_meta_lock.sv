@@ -19,6 +19,10 @@ module fv_meta_lock
   input logic [PageW-1:0] watch_page_i,
   input logic [JobW-1:0]  watch_job_i
 );
+  // Reduced cache, full lock table
+  localparam int unsigned CacheEntries = 256;
+  localparam int unsigned LockEntries = mtc_meta_pkg::LockEntries;
+
   logic                       hit;
   logic [JobW-1:0]            hit_job;
   job_kind_e                  hit_kind;
@@ -30,11 +34,15 @@ module fv_meta_lock
   logic                       free_valid;
   logic [JobW-1:0]            free_job;
   logic                       background_full;
-  logic [Jobs-1:0]            valid;
-  logic [Jobs-1:0][PageW-1:0] page;
-  logic [Jobs-1:0][WayW-1:0]  way;
+  logic [LockEntries-1:0]            valid;
+  logic [LockEntries-1:0][PageW-1:0] page;
+  logic [LockEntries-1:0][WayW-1:0]  way;
 
-  mtc_meta_lock u_lock (
+  mtc_meta_lock #(
+    .CacheEntries(CacheEntries),
+    .CacheWays   (CacheWays),
+    .LockEntries (LockEntries)
+  ) u_lock (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .clear_i          (clear_i),
@@ -112,7 +120,7 @@ module fv_meta_lock
 
   always_comb begin
     page_locks = '0;
-    for (int job = 0; job < Jobs; job++) begin
+    for (int job = 0; job < LockEntries; job++) begin
       if (valid[job] && page[job] == watch_page_i) page_locks = page_locks + 1'b1;
     end
   end

@@ -1,6 +1,17 @@
+// Metadata unit. Requests from the host port, the migration engine and the
+// control unit share one lookup pipeline over a set-associative write-back
+// cache of table entries. Misses read the table through the MSHRs, and dirty
+// victims are written back from the victim buffer. A per-page lock table ties
+// every migration job to its page until the job commits or unlocks.
 module mtc_meta
   import mtc_pkg::*;
-(
+#(
+    parameter int unsigned CacheEntries = mtc_pkg::CacheEntries,
+    parameter int unsigned CacheWays = mtc_pkg::CacheWays,
+    parameter int unsigned Mshrs = mtc_pkg::Mshrs,
+    parameter int unsigned VictimSlots = mtc_meta_pkg::VictimSlots,
+    parameter int unsigned LockEntries = mtc_meta_pkg::LockEntries
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input mtc_cfg_t cfg_i,
@@ -38,6 +49,28 @@ module mtc_meta
   `include "mtc_assert.svh"
   import mtc_meta_pkg::*;
 
+  localparam int unsigned Sets = CacheEntries / CacheWays;
+  localparam int unsigned SetBits = $clog2(Sets);
+  localparam int unsigned MshrBits = $clog2(Mshrs);
+
+  // Legal sizes. The replacement tree is written for four ways, and the near
+  // IDs hold four bits of MSHR or victim slot number.
+  if (CacheWays != 4) begin : g_bad_ways
+    $error("mtc_meta: CacheWays must be 4");
+  end
+  if (Sets < MinCacheSets || Sets > 2 ** SetW || 2 ** SetBits != Sets) begin : g_bad_entries
+    $error("mtc_meta: CacheEntries must be a power of two from 64 to 4096");
+  end
+  if (Mshrs < 2 || Mshrs > 2 ** (NearTagW - 2)) begin : g_bad_mshrs
+    $error("mtc_meta: Mshrs must be from 2 to 16");
+  end
+  if (VictimSlots < 2 || VictimSlots > 2 ** (NearTagW - 2)) begin : g_bad_victims
+    $error("mtc_meta: VictimSlots must be from 2 to 16");
+  end
+  if (LockEntries < 2 || LockEntries > Jobs) begin : g_bad_locks
+    $error("mtc_meta: LockEntries must be from 2 to the job count");
+  end
+
   // Configuration is static while the unit works, so a registered copy costs
   // nothing and keeps the layout adders off the port timing.
   mtc_cfg_t cfg_q;
@@ -53,7 +86,7 @@ module mtc_meta
   // Pipeline
   logic         [    PageW-1:0] s1_page;
   logic                         mshr_match;
-  logic         [      MshrW:0] mshr_set_count;
+  logic         [   MshrBits:0] mshr_set_count;
   logic                         mshr_free_valid;
   logic                         mshr_alloc;
   logic         [NearAddrW-1:0] mshr_alloc_addr;
@@ -61,10 +94,10 @@ module mtc_meta
   logic                         mshr_alloc_copy;
   meta_fields_t                 mshr_alloc_fields;
   logic                         mshr_ready;
-  logic         [    MshrW-1:0] mshr_ready_index;
+  logic         [ MshrBits-1:0] mshr_ready_index;
   logic         [    PageW-1:0] mshr_ready_page;
   logic                         mshr_inject;
-  logic         [    MshrW-1:0] mshr_fill_index;
+  logic         [ MshrBits-1:0] mshr_fill_index;
   meta_fields_t                 mshr_fill_fields;
   logic                         mshr_fill_dirty;
   requester_t                   mshr_fill_requester;
@@ -81,9 +114,9 @@ module mtc_meta
   meta_fields_t                 victim_push_fields;
   logic                         victim_slot_free;
   logic                         victim_done_valid;
-  logic         [     SetW-1:0] victim_done_set;
+  logic         [  SetBits-1:0] victim_done_set;
   logic                         walk_valid;
-  logic         [     SetW-1:0] walk_set;
+  logic         [  SetBits-1:0] walk_set;
   logic         [     WayW-1:0] walk_way;
   logic                         walk_accept;
   logic                         start_flush;
@@ -93,7 +126,7 @@ module mtc_meta
   logic                         block_all;
   logic                         clear;
   logic                         scan_read;
-  logic         [     SetW-1:0] scan_set;
+  logic         [  SetBits-1:0] scan_set;
   logic         [CacheWays-1:0] scan_dirty;
   logic                         dirtied;
   logic                         pipe_empty;
@@ -102,7 +135,12 @@ module mtc_meta
   meta_rsp_t                    pipe_ctrl_rsp;
   meta_rsp_t                    walker_rsp;
 
-  mtc_meta_pipe u_pipe (
+  mtc_meta_pipe #(
+      .CacheEntries(CacheEntries),
+      .CacheWays   (CacheWays),
+      .Mshrs       (Mshrs),
+      .LockEntries (LockEntries)
+  ) u_pipe (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .cfg_i                 (cfg_q),
@@ -197,7 +235,11 @@ module mtc_meta
   // Misses
   err_report_t fill_err;
 
-  mtc_meta_mshr u_mshr (
+  mtc_meta_mshr #(
+      .CacheEntries(CacheEntries),
+      .CacheWays   (CacheWays),
+      .Mshrs       (Mshrs)
+  ) u_mshr (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cfg_i            (cfg_q),
@@ -241,7 +283,11 @@ module mtc_meta
   logic        init_failed;
   err_report_t write_err;
 
-  mtc_meta_victim u_victim (
+  mtc_meta_victim #(
+      .CacheEntries(CacheEntries),
+      .CacheWays   (CacheWays),
+      .VictimSlots (VictimSlots)
+  ) u_victim (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .cfg_i               (cfg_q),
@@ -280,7 +326,10 @@ module mtc_meta
   // Flush and init
   logic walker_clean;
 
-  mtc_meta_walker u_walker (
+  mtc_meta_walker #(
+      .CacheEntries(CacheEntries),
+      .CacheWays   (CacheWays)
+  ) u_walker (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_flush_i  (start_flush),
@@ -360,6 +409,25 @@ module mtc_meta
     end
   end
 
+  // Operations of each port. A host lookup is therefore never answered Failed,
+  // and the migration engine is never told to retry on a lock.
+  logic host_op_known;
+  logic mig_op_known;
+  logic ctrl_op_known;
+  logic mig_retry_locked;
+
+  assign host_op_known = host_req_i.op inside {MetaLookupRead, MetaLookupWrite};
+  assign mig_op_known = mig_req_i.op inside {MetaSweepPeek, MetaLockSweep, MetaCommit, MetaUnlock,
+                                             MetaSetRef};
+  assign ctrl_op_known = ctrl_req_i.op inside {MetaQuarantine, MetaRelease, MetaFlush, MetaInit};
+  assign mig_retry_locked = mig_rsp_o.status == MetaStatRetry && mig_rsp_o.reason == RetryLocked;
+
+  `MTC_ASSERT(HostOps, host_req_i.valid |-> host_op_known, clk_i, rst_ni)
+  `MTC_ASSERT(MigrationOps, mig_req_i.valid |-> mig_op_known, clk_i, rst_ni)
+  `MTC_ASSERT(CtrlOps, ctrl_req_i.valid |-> ctrl_op_known, clk_i, rst_ni)
+  `MTC_ASSERT(HostNeverFailed, host_rsp_o.valid |-> host_rsp_o.status != MetaStatFailed, clk_i,
+              rst_ni)
+  `MTC_ASSERT(MigrationNeverLocked, !(mig_rsp_o.valid && mig_retry_locked), clk_i, rst_ni)
   `MTC_ASSERT(CtrlAnswersOnce, !(walker_rsp.valid && pipe_ctrl_rsp.valid), clk_i, rst_ni)
   `MTC_ASSERT(WriteErrRoom, !(write_err.valid && write_err_full), clk_i, rst_ni)
 endmodule

@@ -3,18 +3,21 @@
 module mtc_meta_check
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
-(
+#(
+    parameter int unsigned Mshrs = mtc_pkg::Mshrs,
+    localparam int unsigned MshrBits = $clog2(Mshrs)
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input mtc_cfg_t cfg_i,
 
-    input logic                    valid_i,
-    input logic        [MshrW-1:0] index_i,
-    input meta_entry_t             entry_i,
-    input logic                    slverr_i,
+    input logic                       valid_i,
+    input logic        [MshrBits-1:0] index_i,
+    input meta_entry_t                entry_i,
+    input logic                       slverr_i,
 
     output logic                         valid_o,
-    output logic         [    MshrW-1:0] index_o,
+    output logic         [ MshrBits-1:0] index_o,
     output meta_fields_t                 fields_o,
     output logic                         dirty_o,
     output err_code_e                    code_o,
@@ -79,13 +82,13 @@ module mtc_meta_check
       .syndrome_o     (syndrome)
   );
 
-  logic                     valid_q;
-  logic         [MshrW-1:0] index_q;
-  meta_fields_t             fields_q;
-  logic                     single_q;
-  logic                     double_q;
-  logic                     slverr_q;
-  logic         [      7:0] syndrome_q;
+  logic                        valid_q;
+  logic         [MshrBits-1:0] index_q;
+  meta_fields_t                fields_q;
+  logic                        single_q;
+  logic                        double_q;
+  logic                        slverr_q;
+  logic         [         7:0] syndrome_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

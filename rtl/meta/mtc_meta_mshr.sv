@@ -6,17 +6,22 @@
 module mtc_meta_mshr
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
-(
+#(
+    parameter int unsigned CacheEntries = mtc_pkg::CacheEntries,
+    parameter int unsigned CacheWays = mtc_pkg::CacheWays,
+    parameter int unsigned Mshrs = mtc_pkg::Mshrs,
+    localparam int unsigned MshrBits = $clog2(Mshrs)
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input mtc_cfg_t cfg_i,
     input logic     clear_i,
 
     // lookups by the stage 1 operation
-    input  logic [PageW-1:0] page_i,
-    output logic             match_o,
-    output logic [  MshrW:0] set_count_o,
-    output logic             free_valid_o,
+    input  logic [ PageW-1:0] page_i,
+    output logic              match_o,
+    output logic [MshrBits:0] set_count_o,
+    output logic              free_valid_o,
 
     // allocation by stage 1
     input logic                         alloc_i,
@@ -26,19 +31,19 @@ module mtc_meta_mshr
     input meta_fields_t                 alloc_fields_i,
 
     // fills offered to stage 0
-    output logic             ready_o,
-    output logic [MshrW-1:0] ready_index_o,
-    output logic [PageW-1:0] ready_page_o,
-    input  logic             inject_i,
+    output logic                ready_o,
+    output logic [MshrBits-1:0] ready_index_o,
+    output logic [   PageW-1:0] ready_page_o,
+    input  logic                inject_i,
 
     // the fill in stage 1
-    input  logic         [MshrW-1:0] fill_index_i,
-    output meta_fields_t             fill_fields_o,
-    output logic                     fill_dirty_o,
-    output requester_t               fill_requester_o,
-    input  logic                     fill_done_i,
-    input  logic                     fill_park_i,
-    input  logic                     unpark_i,
+    input  logic         [MshrBits-1:0] fill_index_i,
+    output meta_fields_t                fill_fields_o,
+    output logic                        fill_dirty_o,
+    output requester_t                  fill_requester_o,
+    input  logic                        fill_done_i,
+    input  logic                        fill_park_i,
+    input  logic                        unpark_i,
 
     output logic idle_o,
 
@@ -57,17 +62,19 @@ module mtc_meta_mshr
 );
   `include "mtc_assert.svh"
 
-  mshr_state_e  [Mshrs-1:0]                state_q;
-  logic         [Mshrs-1:0][    PageW-1:0] page_q;
-  logic         [Mshrs-1:0][NearAddrW-1:0] addr_q;
-  requester_t   [Mshrs-1:0]                requester_q;
-  meta_fields_t [Mshrs-1:0]                fields_q;
-  logic         [Mshrs-1:0]                dirty_q;
+  localparam int unsigned SetBits = $clog2(CacheEntries / CacheWays);
+
+  mshr_state_e  [   Mshrs-1:0]                state_q;
+  logic         [   Mshrs-1:0][    PageW-1:0] page_q;
+  logic         [   Mshrs-1:0][NearAddrW-1:0] addr_q;
+  requester_t   [   Mshrs-1:0]                requester_q;
+  meta_fields_t [   Mshrs-1:0]                fields_q;
+  logic         [   Mshrs-1:0]                dirty_q;
 
   // Free entry and lookups
-  logic         [MshrW-1:0]                free_index;
-  logic         [MshrW-1:0]                read_index;
-  logic                                    read_valid;
+  logic         [MshrBits-1:0]                free_index;
+  logic         [MshrBits-1:0]                read_index;
+  logic                                       read_valid;
 
   always_comb begin
     match_o       = 1'b0;
@@ -82,18 +89,18 @@ module mtc_meta_mshr
     for (int index = Mshrs - 1; index >= 0; index--) begin
       if (state_q[index] == MshrFree) begin
         free_valid_o = 1'b1;
-        free_index   = MshrW'(index);
+        free_index   = MshrBits'(index);
       end else begin
         if (page_q[index] == page_i) match_o = 1'b1;
-        if (page_q[index][SetW-1:0] == page_i[SetW-1:0]) set_count_o = set_count_o + 1'b1;
+        if (page_q[index][SetBits-1:0] == page_i[SetBits-1:0]) set_count_o = set_count_o + 1'b1;
       end
       if (state_q[index] == MshrReady) begin
         ready_o       = 1'b1;
-        ready_index_o = MshrW'(index);
+        ready_index_o = MshrBits'(index);
       end
       if (state_q[index] == MshrNeedRead) begin
         read_valid = 1'b1;
-        read_index = MshrW'(index);
+        read_index = MshrBits'(index);
       end
       if (state_q[index] != MshrFree && state_q[index] != MshrParked) idle_o = 1'b0;
     end
@@ -120,7 +127,7 @@ module mtc_meta_mshr
       ar_q       <= '0;
     end else if (ar_load) begin
       ar_valid_q <= 1'b1;
-      ar_q.id    <= NearIdW'({NearKindFill, read_index});
+      ar_q.id    <= NearIdW'({NearKindFill, (NearTagW - 2)'(read_index)});
       ar_q.addr  <= {addr_q[read_index][NearAddrW-1:6], 6'd0};
       ar_q.len   <= '0;
       ar_q.size  <= SizeLine;
@@ -134,14 +141,14 @@ module mtc_meta_mshr
   assign ar_o       = ar_q;
 
   // Returned line
-  logic                    beat_valid_q;
-  logic        [MshrW-1:0] beat_index_q;
-  meta_entry_t             beat_entry_q;
-  logic                    beat_slverr_q;
-  logic        [MshrW-1:0] r_index;
-  logic                    r_fill;
+  logic                       beat_valid_q;
+  logic        [MshrBits-1:0] beat_index_q;
+  meta_entry_t                beat_entry_q;
+  logic                       beat_slverr_q;
+  logic        [MshrBits-1:0] r_index;
+  logic                       r_fill;
 
-  assign r_index = r_i.id[MshrW-1:0];
+  assign r_index = r_i.id[MshrBits-1:0];
   assign r_fill  = r_valid_i && (r_i.id[NearTagW-1:NearTagW-2] == NearKindFill);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,13 +168,15 @@ module mtc_meta_mshr
   end
 
   logic                         checked_valid;
-  logic         [    MshrW-1:0] checked_index;
+  logic         [ MshrBits-1:0] checked_index;
   meta_fields_t                 checked_fields;
   logic                         checked_dirty;
   err_code_e                    checked_code;
   logic         [SyndromeW-1:0] checked_syndrome;
 
-  mtc_meta_check u_check (
+  mtc_meta_check #(
+      .Mshrs(Mshrs)
+  ) u_check (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .cfg_i     (cfg_i),
@@ -255,7 +264,7 @@ module mtc_meta_mshr
               !((fill_done_i || fill_park_i) && state_q[fill_index_i] != MshrFilling), clk_i,
               rst_ni)
   `MTC_ASSERT(FillSingleBeat, !r_fill || r_i.last, clk_i, rst_ni)
-  `MTC_ASSERT(SetCountInRange, set_count_o <= (MshrW + 1)'(SetMshrLimit), clk_i, rst_ni)
+  `MTC_ASSERT(SetCountInRange, set_count_o <= (MshrBits + 1)'(SetMshrLimit), clk_i, rst_ni)
   `MTC_ASSERT(StateKnown, !$isunknown(state_q), clk_i, rst_ni)
   `MTC_ASSERT_STABLE(ArStable, ar_valid_o, ar_ready_i, ar_o, clk_i, rst_ni)
 

@@ -1,13 +1,19 @@
-// Lookup pipeline of the metadata cache. Stage 0 picks one operation a cycle
-// (a fill, a flush walk or a request from one of the three ports, round robin)
-// and reads the set. Stage 1 compares tags, applies the lock rules and
-// decides everything in the same cycle, so a hit answers two cycles after its
-// handshake. Nothing waits in the pipeline: an operation that cannot finish
-// answers retry with its reason and the requester waits for the wake-up.
+// Lookup pipeline of the metadata cache. Stage 0 (mtc_meta_arbiter) picks one
+// operation a cycle and reads its set. Stage 1 compares tags, applies the lock
+// rules and decides everything in the same cycle, so a hit answers two cycles
+// after its handshake. Nothing waits in the pipeline: an operation that cannot
+// finish answers retry with its reason and the requester waits for the wake-up.
 module mtc_meta_pipe
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
-(
+#(
+    parameter int unsigned CacheEntries = mtc_pkg::CacheEntries,
+    parameter int unsigned CacheWays = mtc_pkg::CacheWays,
+    parameter int unsigned Mshrs = mtc_pkg::Mshrs,
+    parameter int unsigned LockEntries = mtc_meta_pkg::LockEntries,
+    localparam int unsigned SetBits = $clog2(CacheEntries / CacheWays),
+    localparam int unsigned MshrBits = $clog2(Mshrs)
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input mtc_cfg_t cfg_i,
@@ -34,7 +40,7 @@ module mtc_meta_pipe
     // MSHR file
     output logic         [    PageW-1:0] s1_page_o,
     input  logic                         mshr_match_i,
-    input  logic         [      MshrW:0] mshr_set_count_i,
+    input  logic         [   MshrBits:0] mshr_set_count_i,
     input  logic                         mshr_free_valid_i,
     output logic                         mshr_alloc_o,
     output logic         [NearAddrW-1:0] mshr_alloc_addr_o,
@@ -42,10 +48,10 @@ module mtc_meta_pipe
     output logic                         mshr_alloc_copy_o,
     output meta_fields_t                 mshr_alloc_fields_o,
     input  logic                         mshr_ready_i,
-    input  logic         [    MshrW-1:0] mshr_ready_index_i,
+    input  logic         [ MshrBits-1:0] mshr_ready_index_i,
     input  logic         [    PageW-1:0] mshr_ready_page_i,
     output logic                         mshr_inject_o,
-    output logic         [    MshrW-1:0] mshr_fill_index_o,
+    output logic         [ MshrBits-1:0] mshr_fill_index_o,
     input  meta_fields_t                 mshr_fill_fields_i,
     input  logic                         mshr_fill_dirty_i,
     input  requester_t                   mshr_fill_requester_i,
@@ -54,19 +60,19 @@ module mtc_meta_pipe
     output logic                         mshr_unpark_o,
 
     // victim buffer
-    input  logic                     victim_match_i,
-    input  meta_fields_t             victim_match_fields_i,
-    input  logic                     victim_full_i,
-    output logic                     victim_push_o,
-    output logic         [PageW-1:0] victim_push_page_o,
-    output meta_fields_t             victim_push_fields_o,
-    input  logic                     victim_slot_free_i,
-    input  logic                     victim_done_valid_i,
-    input  logic         [ SetW-1:0] victim_done_set_i,
+    input  logic                       victim_match_i,
+    input  meta_fields_t               victim_match_fields_i,
+    input  logic                       victim_full_i,
+    output logic                       victim_push_o,
+    output logic         [  PageW-1:0] victim_push_page_o,
+    output meta_fields_t               victim_push_fields_o,
+    input  logic                       victim_slot_free_i,
+    input  logic                       victim_done_valid_i,
+    input  logic         [SetBits-1:0] victim_done_set_i,
 
     // flush and init
     input  logic                 walk_valid_i,
-    input  logic [     SetW-1:0] walk_set_i,
+    input  logic [  SetBits-1:0] walk_set_i,
     input  logic [     WayW-1:0] walk_way_i,
     output logic                 walk_accept_o,
     output logic                 start_flush_o,
@@ -77,7 +83,7 @@ module mtc_meta_pipe
     input  logic                 clear_i,
     input  logic                 failed_block_i,
     input  logic                 scan_read_i,
-    input  logic [     SetW-1:0] scan_set_i,
+    input  logic [  SetBits-1:0] scan_set_i,
     output logic [CacheWays-1:0] scan_dirty_o,
     output logic                 dirtied_o,
     output logic                 empty_o,
@@ -85,164 +91,52 @@ module mtc_meta_pipe
 );
   `include "mtc_assert.svh"
 
-  localparam int unsigned Ports = 3;
+  `include "mtc_assert.svh"
 
-  // ---------------------------------------------------------------------------
+  localparam int unsigned TagW = PageW - SetBits;
+
   // Stage 0
-  // ---------------------------------------------------------------------------
-  logic                  store_busy;
-  pipe_op_t              s1_q;
-  logic      [Ports-1:0] port_valid;
-  meta_req_t [Ports-1:0] port_req;
-  logic      [      1:0] rr_q;
-  logic      [      1:0] grant;
-  logic                  grant_valid;
-  logic                  s0_free;
-  logic                  ext_open;
-  logic                  ctrl_open;
-  logic                  inject_fill;
-  logic                  inject_walk;
-  logic                  ext_fire;
-  logic                  release_room;
-  pipe_op_t              s0_op;
+  logic                                  s0_read;
+  logic     [    SetBits-1:0]            s0_set;
+  pipe_op_t                              s1_q;
+  logic                                  store_busy;
+  logic                                  release_room;
+  logic     [LockEntries-1:0][PageW-1:0] lock_page;
+  logic     [    SetBits-1:0]            set;
 
-  function automatic logic [1:0] next_port(input logic [1:0] port);
-    return (port == 2'd2) ? 2'd0 : port + 1'b1;
-  endfunction
+  mtc_meta_arbiter #(
+      .CacheEntries(CacheEntries),
+      .CacheWays   (CacheWays),
+      .LockEntries (LockEntries)
+  ) u_arbiter (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .host_req_i        (host_req_i),
+      .host_req_ready_o  (host_req_ready_o),
+      .mig_req_i         (mig_req_i),
+      .mig_req_ready_o   (mig_req_ready_o),
+      .ctrl_req_i        (ctrl_req_i),
+      .ctrl_req_ready_o  (ctrl_req_ready_o),
+      .store_busy_i      (store_busy),
+      .mshr_ready_i      (mshr_ready_i),
+      .mshr_ready_index_i(MshrW'(mshr_ready_index_i)),
+      .mshr_ready_page_i (mshr_ready_page_i),
+      .mshr_inject_o     (mshr_inject_o),
+      .walk_valid_i      (walk_valid_i),
+      .walk_set_i        (walk_set_i),
+      .walk_way_i        (walk_way_i),
+      .walk_accept_o     (walk_accept_o),
+      .walker_busy_i     (walker_busy_i),
+      .block_all_i       (block_all_i),
+      .release_room_i    (release_room),
+      .lock_page_i       (lock_page),
+      .read_o            (s0_read),
+      .read_set_o        (s0_set),
+      .s1_o              (s1_q)
+  );
 
-  assign s0_free = !store_busy;
-  assign inject_fill = s0_free && mshr_ready_i;
-  assign inject_walk = s0_free && !mshr_ready_i && walk_valid_i;
-  assign ext_open    = s0_free && !mshr_ready_i && !walk_valid_i && !block_all_i
-      && !(s1_q.valid && s1_q.port == PortCtrl && s1_q.req.op == MetaInit);
-
-  // A release can push two frees, so the control port waits for room
-  assign ctrl_open = !walker_busy_i && release_room
-      && !(s1_q.valid && s1_q.port == PortCtrl
-           && (s1_q.req.op == MetaFlush || s1_q.req.op == MetaInit || s1_q.req.op == MetaRelease));
-
-  assign port_req[PortHost] = host_req_i;
-  assign port_req[PortMig] = mig_req_i;
-  assign port_req[PortCtrl] = ctrl_req_i;
-  assign port_valid[PortHost] = host_req_i.valid;
-  assign port_valid[PortMig] = mig_req_i.valid;
-  assign port_valid[PortCtrl] = ctrl_req_i.valid && ctrl_open;
-
-  // Round robin from rr_q, written out per port so that each grant is a
-  // single level of logic on the valids
-  logic [Ports-1:0] port_grant;
-
-  always_comb begin
-    for (int port = 0; port < Ports; port++) begin
-      port_grant[port] = 1'b0;
-      for (int distance = 0; distance < Ports; distance++) begin
-        logic others_idle;
-        others_idle = 1'b1;
-        for (int step = 1; step <= distance; step++) begin
-          others_idle &= !port_valid[(port+Ports-step)%Ports];
-        end
-        port_grant[port] |= port_valid[port] && others_idle
-            && (rr_q == 2'((port + Ports - distance) % Ports));
-      end
-    end
-  end
-
-  always_comb begin
-    grant = '0;
-    for (int port = 0; port < Ports; port++) begin
-      if (port_grant[port]) grant = 2'(port);
-    end
-  end
-
-  // The grant above also selects the request payload, and mapping buffers
-  // that load before any ready output could be taken. The readys therefore
-  // come from their own copy of the round robin, kept on a one-hot pointer so
-  // that synthesis cannot merge the two copies back into one.
-  logic [Ports-1:0] rr_onehot_q;
-  logic [Ports-1:0] ready_grant;
-
-  always_comb begin
-    for (int port = 0; port < Ports; port++) begin
-      ready_grant[port] = 1'b0;
-      for (int distance = 0; distance < Ports; distance++) begin
-        logic others_idle;
-        others_idle = 1'b1;
-        for (int step = 1; step <= distance; step++) begin
-          others_idle &= !port_valid[(port+Ports-step)%Ports];
-        end
-        ready_grant[port] |= port_valid[port] && others_idle
-            && rr_onehot_q[(port+Ports-distance)%Ports];
-      end
-    end
-  end
-
-  assign grant_valid      = (port_grant != '0);
-  assign ext_fire         = ext_open && grant_valid;
-  assign host_req_ready_o = ext_open && ready_grant[PortHost];
-  assign mig_req_ready_o  = ext_open && ready_grant[PortMig];
-  assign ctrl_req_ready_o = ext_open && ready_grant[PortCtrl];
-  assign mshr_inject_o    = inject_fill;
-  assign walk_accept_o    = inject_walk;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_q        <= '0;
-      rr_onehot_q <= Ports'(1);
-    end else if (ext_fire) begin
-      rr_q        <= next_port(grant);
-      rr_onehot_q <= {ready_grant[Ports-2:0], ready_grant[Ports-1]};
-    end
-  end
-
-  `MTC_ASSERT(ReadyGrantCopy, ready_grant == port_grant, clk_i, rst_ni)
-  `MTC_ASSERT(PointerCopy, rr_onehot_q == Ports'(1) << rr_q, clk_i, rst_ni)
-
-  // Set of each port's request. A commit or unlock names its job, and the
-  // set is that of the locked page.
-  logic [ Jobs-1:0][PageW-1:0] lock_page;
-  logic [Ports-1:0][ SetW-1:0] port_set;
-
-  always_comb begin
-    for (int port = 0; port < Ports; port++) begin
-      port_set[port] = port_req[port].page[SetW-1:0];
-      if (port_req[port].op == MetaCommit || port_req[port].op == MetaUnlock) begin
-        port_set[port] = lock_page[port_req[port].commit.job][SetW-1:0];
-      end
-    end
-  end
-
-  always_comb begin
-    s0_op       = '0;
-    s0_op.valid = inject_fill || inject_walk || ext_fire;
-    if (inject_fill) begin
-      s0_op.kind     = PipeFill;
-      s0_op.req.page = mshr_ready_page_i;
-      s0_op.mshr     = mshr_ready_index_i;
-      s0_op.set      = mshr_ready_page_i[SetW-1:0];
-    end else if (inject_walk) begin
-      s0_op.kind = PipeWalk;
-      s0_op.set  = walk_set_i;
-      s0_op.way  = walk_way_i;
-    end else begin
-      s0_op.kind = PipeRequest;
-      s0_op.port = meta_port_e'(grant);
-      for (int port = 0; port < Ports; port++) begin
-        if (port_grant[port]) begin
-          s0_op.req = s0_op.req | port_req[port];
-          s0_op.set = s0_op.set | port_set[port];
-        end
-      end
-    end
-    s0_op.entry_addr = entry_addr(cfg_i.table_base, s0_op.req.page);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_q <= '0;
-    end else begin
-      s1_q <= s0_op;
-    end
-  end
+  assign set = s1_q.set[SetBits-1:0];
 
   // ---------------------------------------------------------------------------
   // Storage and locks
@@ -254,17 +148,20 @@ module mtc_meta_pipe
   way_flags_t [CacheWays-1:0] flags_next;
   logic       [    PlruW-1:0] plru_next;
   logic                       ram_write;
-  logic       [     SetW-1:0] ram_set;
+  logic       [  SetBits-1:0] ram_set;
   logic       [     WayW-1:0] ram_way;
   way_row_t                   ram_row;
 
-  mtc_meta_store u_store (
+  mtc_meta_store #(
+      .CacheEntries(CacheEntries),
+      .CacheWays   (CacheWays)
+  ) u_store (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .read_i       (s0_op.valid),
-      .read_set_i   (s0_op.set),
+      .read_i       (s0_read),
+      .read_set_i   (s0_set),
       .row_o        (row),
-      .set_i        (s1_q.set),
+      .set_i        (set),
       .flags_o      (flags),
       .plru_o       (plru),
       .flags_write_i(flags_write),
@@ -282,26 +179,30 @@ module mtc_meta_pipe
       .dirtied_o    (dirtied_o)
   );
 
-  logic                                lock_hit;
-  job_kind_e                           lock_hit_kind;
-  logic      [CacheWays-1:0]           pinned;
-  logic                                lock_job_valid;
-  logic      [    PageW-1:0]           lock_job_page;
-  logic      [     WayW-1:0]           lock_job_way;
-  logic                                lock_job_abort;
-  logic                                lock_free_valid;
-  logic      [     JobW-1:0]           lock_free_job;
-  logic                                background_full;
-  logic                                lock_take;
-  logic      [    PageW-1:0]           lock_take_page;
-  logic      [     WayW-1:0]           lock_take_way;
-  job_kind_e                           lock_take_kind;
-  logic                                lock_abort;
-  logic                                lock_release;
-  logic      [     Jobs-1:0]           lock_valid;
-  logic      [     Jobs-1:0][WayW-1:0] lock_way;
+  logic                                  lock_hit;
+  job_kind_e                             lock_hit_kind;
+  logic      [  CacheWays-1:0]           pinned;
+  logic                                  lock_job_valid;
+  logic      [      PageW-1:0]           lock_job_page;
+  logic      [       WayW-1:0]           lock_job_way;
+  logic                                  lock_job_abort;
+  logic                                  lock_free_valid;
+  logic      [       JobW-1:0]           lock_free_job;
+  logic                                  background_full;
+  logic                                  lock_take;
+  logic      [      PageW-1:0]           lock_take_page;
+  logic      [       WayW-1:0]           lock_take_way;
+  job_kind_e                             lock_take_kind;
+  logic                                  lock_abort;
+  logic                                  lock_release;
+  logic      [LockEntries-1:0]           lock_valid;
+  logic      [LockEntries-1:0][WayW-1:0] lock_way;
 
-  mtc_meta_lock u_lock (
+  mtc_meta_lock #(
+      .CacheEntries(CacheEntries),
+      .CacheWays   (CacheWays),
+      .LockEntries (LockEntries)
+  ) u_lock (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clear_i          (clear_i),
@@ -347,7 +248,7 @@ module mtc_meta_pipe
   logic         [    PageW-1:0] victim_page;
   meta_fields_t                 victim_fields;
   logic         [          2:0] unpinned_count;
-  logic         [      MshrW:0] set_limit;
+  logic         [   MshrBits:0] set_limit;
 
   assign page      = s1_q.req.page;
   assign s1_page_o = page;
@@ -359,7 +260,7 @@ module mtc_meta_pipe
     unpinned_count = '0;
     for (int way = CacheWays - 1; way >= 0; way--) begin
       valid_ways[way] = flags[way].valid;
-      way_hit[way]    = flags[way].valid && (row[way].tag == page[PageW-1:SetW]);
+      way_hit[way]    = flags[way].valid && (row[way].tag[TagW-1:0] == page[PageW-1:SetBits]);
       if (way_hit[way]) begin
         hit     = 1'b1;
         hit_way = WayW'(way);
@@ -373,8 +274,8 @@ module mtc_meta_pipe
     // An entry whose table block can no longer be written reads as
     // QUARANTINED even while it is still cached
     if (failed_block_i) current = quarantined_fields();
-    set_limit = (32'(unpinned_count) < SetMshrLimit) ? (MshrW + 1)'(unpinned_count)
-        : (MshrW + 1)'(SetMshrLimit);
+    set_limit = (32'(unpinned_count) < SetMshrLimit) ? (MshrBits + 1)'(unpinned_count)
+        : (MshrBits + 1)'(SetMshrLimit);
   end
 
   // Replacement: an empty way, else the pseudo-LRU way, else any unpinned way.
@@ -399,7 +300,7 @@ module mtc_meta_pipe
       end
     end
     victim_dirty                 = flags[victim_way].valid && flags[victim_way].dirty;
-    victim_page                  = {row[victim_way].tag, s1_q.set};
+    victim_page                  = {row[victim_way].tag[TagW-1:0], set};
     victim_fields                = row[victim_way].fields;
     victim_fields.referenced     = flags[victim_way].referenced;
     victim_fields.incompressible = flags[victim_way].incompressible;
@@ -432,9 +333,9 @@ module mtc_meta_pipe
     flags_next = flags;
     plru_next = plru;
     ram_write = 1'b0;
-    ram_set = s1_q.set;
+    ram_set = set;
     ram_way = hit_way;
-    ram_row = '{tag: page[PageW-1:SetW], fields: current};
+    ram_row = '{tag: TagBits'(page[PageW-1:SetBits]), fields: current};
     lock_take = 1'b0;
     lock_take_page = page;
     lock_take_way = hit_way;
@@ -487,7 +388,7 @@ module mtc_meta_pipe
             updated = failed_block_i ? quarantined_fields() : mshr_fill_fields_i;
             ram_write = 1'b1;
             ram_way = victim_way;
-            ram_row = '{tag: page[PageW-1:SetW], fields: updated};
+            ram_row = '{tag: TagBits'(page[PageW-1:SetBits]), fields: updated};
             flags_write = 1'b1;
             flags_next[victim_way] = '{
                 valid: 1'b1,
@@ -503,7 +404,7 @@ module mtc_meta_pipe
             wake_d.fill_page = page;
             wake_d.mshr_free = 1'b1;
             wake_d.set_valid = 1'b1;
-            wake_d.set = s1_q.set;
+            wake_d.set = SetW'(set);
 
             // The fill starts the demand job of the request that missed
             if (requester.valid && requester.port == PortHost) begin
@@ -537,7 +438,7 @@ module mtc_meta_pipe
         PipeWalk: begin
           if (flags[s1_q.way].valid && flags[s1_q.way].dirty && !victim_full_i) begin
             victim_push_o                       = 1'b1;
-            victim_push_page_o                  = {row[s1_q.way].tag, s1_q.set};
+            victim_push_page_o                  = {row[s1_q.way].tag[TagW-1:0], set};
             victim_push_fields_o                = row[s1_q.way].fields;
             victim_push_fields_o.referenced     = flags[s1_q.way].referenced;
             victim_push_fields_o.incompressible = flags[s1_q.way].incompressible;
@@ -561,7 +462,10 @@ module mtc_meta_pipe
               end else begin
                 ram_write = 1'b1;
                 ram_way = lock_job_way;
-                ram_row = '{tag: lock_job_page[PageW-1:SetW], fields: s1_q.req.commit.fields};
+                ram_row = '{
+                    tag: TagBits'(lock_job_page[PageW-1:SetBits]),
+                    fields: s1_q.req.commit.fields
+                };
                 flags_write = 1'b1;
                 flags_next[lock_job_way] = '{
                     valid: 1'b1,
@@ -701,7 +605,7 @@ module mtc_meta_pipe
                       endcase
                       updated.state = PageQuarantined;
                       ram_write = 1'b1;
-                      ram_row = '{tag: page[PageW-1:SetW], fields: updated};
+                      ram_row = '{tag: TagBits'(page[PageW-1:SetBits]), fields: updated};
                       flags_next[hit_way].dirty = 1'b1;
                       flags_next[hit_way].incompressible = updated.incompressible;
                       rsp_d.fields = updated;
@@ -719,7 +623,7 @@ module mtc_meta_pipe
                           || (current.state == PageQuarantined && current.size_class != '0);
                       release_push = release_frame || release_far;
                       ram_write = 1'b1;
-                      ram_row = '{tag: page[PageW-1:SetW], fields: '0};
+                      ram_row = '{tag: TagBits'(page[PageW-1:SetBits]), fields: '0};
                       flags_next[hit_way].dirty = 1'b1;
                       flags_next[hit_way].referenced = 1'b0;
                       flags_next[hit_way].incompressible = 1'b0;
@@ -727,7 +631,9 @@ module mtc_meta_pipe
                     end
                   end
 
-                  default: rsp_d.status = MetaStatFailed;
+                  // Commits, unlocks, flushes and inits are decided above, and
+                  // no port sends any other operation
+                  default: ;
                 endcase
               end
             end
@@ -738,7 +644,7 @@ module mtc_meta_pipe
   end
 
   assign mshr_alloc_addr_o = s1_q.entry_addr;
-  assign mshr_fill_index_o = s1_q.mshr;
+  assign mshr_fill_index_o = MshrBits'(s1_q.mshr);
   assign mshr_unpark_o     = lock_release || victim_slot_free_i;
   assign start_tag_o       = s1_q.req.tag;
   assign empty_o           = !s1_q.valid;
@@ -763,7 +669,7 @@ module mtc_meta_pipe
       wake_o      <= wake_d;
       if (!wake_d.set_valid && victim_done_valid_i) begin
         wake_o.set_valid <= 1'b1;
-        wake_o.set       <= victim_done_set_i;
+        wake_o.set       <= SetW'(victim_done_set_i);
       end
       wake_o.frame_free <= frame_freed_i;
     end
@@ -778,71 +684,21 @@ module mtc_meta_pipe
     ctrl_rsp_o.valid = rsp_q.valid && (rsp_port_q == PortCtrl);
   end
 
-  // Frees of released pages, a frame and then a far slot
-  typedef struct packed {
-    logic               frame_valid;
-    logic [FrameW-1:0]  frame;
-    logic               far_valid;
-    logic [ClassW-1:0]  size_class;
-    logic [SectorW-1:0] sector;
-  } release_t;
 
-  release_t       release_in;
-  release_t       release_head;
-  logic           release_full;
-  logic           release_empty;
-  logic     [1:0] release_count;
-  logic           release_pop;
-  logic           frame_sent_q;
-
-  assign release_in = '{
-          frame_valid: release_frame,
-          frame: current.frame,
-          far_valid: release_far,
-          size_class: current.size_class,
-          sector: current.sector
-      };
-
-  mtc_fifo #(
-      .Width($bits(release_t)),
-      .Depth(2)
-  ) u_release (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .push_i (release_push),
-      .data_i (release_in),
-      .full_o (release_full),
-      .pop_i  (release_pop),
-      .data_o (release_head),
-      .empty_o(release_empty),
-      .count_o(release_count)
+  // Frees of released pages
+  mtc_meta_release u_release (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (release_push),
+      .frame_valid_i(release_frame),
+      .frame_i      (current.frame),
+      .far_valid_i  (release_far),
+      .size_class_i (current.size_class),
+      .sector_i     (current.sector),
+      .room_o       (release_room),
+      .free_o       (free_o),
+      .free_ready_i (free_ready_i)
   );
-
-  assign release_room = (release_count == '0);
-
-  always_comb begin
-    free_o       = '0;
-    free_o.valid = !release_empty;
-    if (release_head.frame_valid && !frame_sent_q) begin
-      free_o.size_class = '0;
-      free_o.location   = SectorW'(release_head.frame);
-    end else begin
-      free_o.size_class = release_head.size_class;
-      free_o.location   = release_head.sector;
-    end
-  end
-
-  assign release_pop = free_o.valid && free_ready_i
-      && (!release_head.far_valid || frame_sent_q || !release_head.frame_valid);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_sent_q <= 1'b0;
-    end else if (free_o.valid && free_ready_i) begin
-      frame_sent_q <= !release_pop;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Invariants
@@ -851,22 +707,18 @@ module mtc_meta_pipe
     for (genvar second = first + 1; second < CacheWays; second++) begin : g_pair
       `MTC_ASSERT(TagUnique,
                   !(s1_q.valid && flags[first].valid && flags[second].valid
-                    && row[first].tag == row[second].tag),
+                    && row[first].tag[TagW-1:0] == row[second].tag[TagW-1:0]),
                   clk_i, rst_ni)
     end
   end
 
-  for (genvar job = 0; job < Jobs; job++) begin : g_resident
+  for (genvar job = 0; job < LockEntries; job++) begin : g_resident
     `MTC_ASSERT(LockedResident,
-                !(s1_q.valid && lock_valid[job] && lock_page[job][SetW-1:0] == s1_q.set)
+                !(s1_q.valid && lock_valid[job] && lock_page[job][SetBits-1:0] == set)
                 || (flags[lock_way[job]].valid
-                    && row[lock_way[job]].tag == lock_page[job][PageW-1:SetW]),
+                    && row[lock_way[job]].tag[TagW-1:0] == lock_page[job][PageW-1:SetBits]),
                 clk_i, rst_ni)
   end
 
   `MTC_ASSERT(FillNeverHits, !(s1_q.valid && s1_q.kind == PipeFill && hit), clk_i, rst_ni)
-  `MTC_ASSERT(OneRequestPerCycle, $onehot0({host_req_ready_o, mig_req_ready_o, ctrl_req_ready_o,
-                                            inject_fill, inject_walk}), clk_i, rst_ni)
-  `MTC_ASSERT(ReleaseHasRoom, !(release_push && release_full), clk_i, rst_ni)
-  `MTC_ASSERT_STABLE(FreeStable, free_o.valid, free_ready_i, free_o, clk_i, rst_ni)
 endmodule

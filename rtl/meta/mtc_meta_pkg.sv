@@ -2,10 +2,14 @@
 package mtc_meta_pkg;
   import mtc_pkg::*;
 
-  localparam int unsigned TagBits = PageW - SetW;
-  localparam int unsigned MshrW = $clog2(Mshrs);
   localparam int unsigned VictimSlots = 8;
-  localparam int unsigned VictimW = $clog2(VictimSlots);
+  localparam int unsigned LockEntries = Jobs;
+
+  // Package structs carry the widest index a legal size can need. The smallest
+  // cache has 16 sets, so a row's tag field is wide enough for it.
+  localparam int unsigned MinCacheSets = 16;
+  localparam int unsigned TagBits = PageW - $clog2(MinCacheSets);
+  localparam int unsigned MshrW = $clog2(Mshrs);
   localparam int unsigned FailedRanges = 8;
   localparam int unsigned BlockW = NearAddrW - $clog2(PageBytes);
   localparam int unsigned WbAttempts = 4;

@@ -2,17 +2,21 @@
 module mtc_meta_store
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
-(
+#(
+    parameter int unsigned CacheEntries = mtc_pkg::CacheEntries,
+    parameter int unsigned CacheWays = mtc_pkg::CacheWays,
+    localparam int unsigned SetBits = $clog2(CacheEntries / CacheWays)
+) (
     input logic clk_i,
     input logic rst_ni,
 
     // set read in stage 0
     input  logic                     read_i,
-    input  logic     [     SetW-1:0] read_set_i,
+    input  logic     [  SetBits-1:0] read_set_i,
     output way_row_t [CacheWays-1:0] row_o,
 
     // flags of the stage 1 set
-    input  logic       [     SetW-1:0] set_i,
+    input  logic       [  SetBits-1:0] set_i,
     output way_flags_t [CacheWays-1:0] flags_o,
     output logic       [    PlruW-1:0] plru_o,
     input  logic                       flags_write_i,
@@ -20,28 +24,30 @@ module mtc_meta_store
     input  logic       [    PlruW-1:0] plru_i,
 
     // one way written in the cycle after stage 1 decides it
-    input  logic                write_i,
-    input  logic     [SetW-1:0] write_set_i,
-    input  logic     [WayW-1:0] write_way_i,
-    input  way_row_t            write_row_i,
-    output logic                busy_o,
+    input  logic                   write_i,
+    input  logic     [SetBits-1:0] write_set_i,
+    input  logic     [   WayW-1:0] write_way_i,
+    input  way_row_t               write_row_i,
+    output logic                   busy_o,
 
     input  logic                 clear_i,
     input  logic                 scan_read_i,
-    input  logic [     SetW-1:0] scan_set_i,
+    input  logic [  SetBits-1:0] scan_set_i,
     output logic [CacheWays-1:0] scan_dirty_o,
     output logic                 dirtied_o
 );
   `include "mtc_assert.svh"
 
-  localparam int unsigned RowW = $bits(way_row_t);
+  localparam int unsigned Sets = CacheEntries / CacheWays;
+  localparam int unsigned TagW = PageW - SetBits;
+  localparam int unsigned RowW = TagW + $bits(meta_fields_t);
 
-  // Pending write
-  logic                write_q;
-  logic     [SetW-1:0] write_set_q;
-  logic     [WayW-1:0] write_way_q;
-  way_row_t            write_row_q;
-  logic     [SetW-1:0] read_set_q;
+  // Pending write. The RAMs keep only the tag bits this cache size needs.
+  logic               write_q;
+  logic [SetBits-1:0] write_set_q;
+  logic [   WayW-1:0] write_way_q;
+  logic [   RowW-1:0] write_row_q;
+  logic [SetBits-1:0] read_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -55,7 +61,7 @@ module mtc_meta_store
     if (write_i) begin
       write_set_q <= write_set_i;
       write_way_q <= write_way_i;
-      write_row_q <= write_row_i;
+      write_row_q <= {write_row_i.tag[TagW-1:0], write_row_i.fields};
     end
     if (read_i) read_set_q <= read_set_i;
   end
@@ -63,7 +69,7 @@ module mtc_meta_store
   assign busy_o = write_q;
 
   // Way RAMs
-  way_row_t [CacheWays-1:0] ram_row;
+  logic [CacheWays-1:0][RowW-1:0] ram_row;
 
   for (genvar way = 0; way < CacheWays; way++) begin : g_way
     logic            enable;
@@ -73,7 +79,7 @@ module mtc_meta_store
 
     mtc_ram_sp #(
         .Width(RowW),
-        .Depth(CacheSets)
+        .Depth(Sets)
     ) u_ram (
         .clk_i       (clk_i),
         .enable_i    (enable),
@@ -87,8 +93,11 @@ module mtc_meta_store
 
     // A read in the cycle before a write of the same set returns the old row,
     // so the stage 1 copy takes the row being written instead.
-    assign row_o[way] = (write_q && (write_set_q == read_set_q) && (write_way_q == WayW'(way)))
+    logic [RowW-1:0] stored;
+
+    assign stored = (write_q && (write_set_q == read_set_q) && (write_way_q == WayW'(way)))
         ? write_row_q : ram_row[way];
+    assign row_o[way] = '{tag: TagBits'(stored[RowW-1-:TagW]), fields: stored[RowW-TagW-1:0]};
   end
 
   // Flags. Every flag of a set sits in a masked register file that holds
@@ -112,7 +121,7 @@ module mtc_meta_store
   localparam int unsigned ScanBitsW = $bits(scan_bits_t);
   localparam int unsigned SetsPerWord = FlagSetsPerWord;
   localparam int unsigned SlotW = FlagSlotW;
-  localparam int unsigned FlagWords = CacheSets / SetsPerWord;
+  localparam int unsigned FlagWords = Sets / SetsPerWord;
   localparam int unsigned FlagWordW = $clog2(FlagWords);
 
   // Words written since the last clear
@@ -121,7 +130,7 @@ module mtc_meta_store
   logic [    SlotW-1:0] write_slot;
   logic                 write_fresh;
 
-  assign write_word  = set_i[SetW-1:SlotW];
+  assign write_word  = set_i[SetBits-1:SlotW];
   assign write_slot  = set_i[SlotW-1:0];
   assign write_fresh = !word_written_q[write_word];
 
@@ -186,7 +195,7 @@ module mtc_meta_store
       .write_data_i(bits_data),
       .write_mask_i(bits_mask),
       .read_i      (read_i),
-      .read_addr_i (read_set_i[SetW-1:SlotW]),
+      .read_addr_i (read_set_i[SetBits-1:SlotW]),
       .read_data_o (ram_word)
   );
 
@@ -194,7 +203,7 @@ module mtc_meta_store
     if (!rst_ni) begin
       read_fresh_q <= 1'b1;
     end else if (read_i) begin
-      read_fresh_q <= !word_written_q[read_set_i[SetW-1:SlotW]];
+      read_fresh_q <= !word_written_q[read_set_i[SetBits-1:SlotW]];
     end
   end
 
@@ -276,7 +285,7 @@ module mtc_meta_store
       .write_data_i(scan_data),
       .write_mask_i(scan_mask),
       .read_i      (scan_read_i),
-      .read_addr_i (scan_set_i[SetW-1:SlotW]),
+      .read_addr_i (scan_set_i[SetBits-1:SlotW]),
       .read_data_o (scan_word)
   );
 
@@ -284,7 +293,7 @@ module mtc_meta_store
     if (!rst_ni) begin
       scan_fresh_q <= 1'b1;
     end else if (scan_read_i) begin
-      scan_fresh_q <= !word_written_q[scan_set_i[SetW-1:SlotW]];
+      scan_fresh_q <= !word_written_q[scan_set_i[SetBits-1:SlotW]];
     end
   end
 
@@ -293,5 +302,5 @@ module mtc_meta_store
 
   `MTC_ASSERT(NoReadDuringWrite, !(read_i && write_q), clk_i, rst_ni)
   `MTC_ASSERT(NoFlagWriteOnClear, !(clear_i && flags_write_i), clk_i, rst_ni)
-  `MTC_ASSERT_INIT(WholeWords, FlagWords * SetsPerWord == CacheSets)
+  `MTC_ASSERT_INIT(WholeWords, FlagWords * SetsPerWord == Sets)
 endmodule

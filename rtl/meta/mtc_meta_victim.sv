@@ -8,7 +8,12 @@
 module mtc_meta_victim
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
-(
+#(
+    parameter int unsigned CacheEntries = mtc_pkg::CacheEntries,
+    parameter int unsigned CacheWays = mtc_pkg::CacheWays,
+    parameter int unsigned VictimSlots = mtc_meta_pkg::VictimSlots,
+    localparam int unsigned SetBits = $clog2(CacheEntries / CacheWays)
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input mtc_cfg_t cfg_i,
@@ -26,9 +31,9 @@ module mtc_meta_victim
     input meta_fields_t             push_fields_i,
 
     // events
-    output logic            slot_free_o,
-    output logic            done_valid_o,
-    output logic [SetW-1:0] done_set_o,
+    output logic               slot_free_o,
+    output logic               done_valid_o,
+    output logic [SetBits-1:0] done_set_o,
 
     // flush completion
     input  logic flush_mark_i,
@@ -60,6 +65,7 @@ module mtc_meta_victim
 );
   `include "mtc_assert.svh"
 
+  localparam int unsigned VictimW = $clog2(VictimSlots);
   localparam int unsigned AttemptW = $clog2(WbAttempts + 1);
   localparam int unsigned BeatCountW = LineW + 1;
 
@@ -195,7 +201,7 @@ module mtc_meta_victim
       aw_q       <= '0;
     end else if (send_load) begin
       aw_valid_q <= 1'b1;
-      aw_q.id    <= NearIdW'({NearKindWb, 1'b0, send_slot});
+      aw_q.id    <= NearIdW'({NearKindWb, (NearTagW - 2)'(send_slot)});
       aw_q.addr  <= {send_addr[NearAddrW-1:6], 6'd0};
       aw_q.len   <= '0;
       aw_q.size  <= SizeLine;
@@ -361,7 +367,7 @@ module mtc_meta_victim
   assign range_insert_block_o = insert_block_q;
 
   assign done_valid_o         = b_wb && !b_error && !again_q[b_slot];
-  assign done_set_o           = page_q[b_slot][SetW-1:0];
+  assign done_set_o           = page_q[b_slot][SetBits-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

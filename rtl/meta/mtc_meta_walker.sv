@@ -6,7 +6,11 @@
 module mtc_meta_walker
   import mtc_pkg::*;
   import mtc_meta_pkg::*;
-(
+#(
+    parameter int unsigned CacheEntries = mtc_pkg::CacheEntries,
+    parameter int unsigned CacheWays = mtc_pkg::CacheWays,
+    localparam int unsigned SetBits = $clog2(CacheEntries / CacheWays)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -15,10 +19,10 @@ module mtc_meta_walker
     input logic [MetaTagW-1:0] start_tag_i,
 
     output logic                 scan_read_o,
-    output logic [     SetW-1:0] scan_set_o,
+    output logic [  SetBits-1:0] scan_set_o,
     input  logic [CacheWays-1:0] scan_dirty_i,
     output logic                 walk_valid_o,
-    output logic [     SetW-1:0] walk_set_o,
+    output logic [  SetBits-1:0] walk_set_o,
     output logic [     WayW-1:0] walk_way_o,
     input  logic                 walk_accept_i,
 
@@ -52,7 +56,7 @@ module mtc_meta_walker
   } walk_state_e;
 
   walk_state_e                state_q;
-  logic        [    SetW-1:0] set_q;
+  logic        [ SetBits-1:0] set_q;
   logic        [         1:0] settle_q;
   logic                       last_q;
   logic        [MetaTagW-1:0] tag_q;
@@ -126,7 +130,7 @@ module mtc_meta_walker
               settle_q <= 2'd2;
               state_q  <= WalkSettle;
             end
-          end else if (set_q == SetW'(CacheSets - 1)) begin
+          end else if (set_q == '1) begin
             settle_q <= 2'd2;
             last_q   <= 1'b1;
             state_q  <= WalkSettle;

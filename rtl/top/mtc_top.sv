@@ -2,7 +2,17 @@
 // every unit sees the synchronized reset only.
 module mtc_top
   import mtc_pkg::*;
-(
+#(
+    // metadata unit
+    parameter int unsigned CacheEntries = mtc_pkg::CacheEntries,
+    parameter int unsigned CacheWays = mtc_pkg::CacheWays,
+    parameter int unsigned Mshrs = mtc_pkg::Mshrs,
+    parameter int unsigned VictimSlots = mtc_meta_pkg::VictimSlots,
+    parameter int unsigned LockEntries = mtc_meta_pkg::LockEntries,
+
+    // control unit
+    parameter int unsigned ErrLogEntries = mtc_pkg::ErrLogEntries
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -274,7 +284,13 @@ module mtc_top
   );
 
   // Metadata unit
-  mtc_meta u_meta (
+  mtc_meta #(
+      .CacheEntries(CacheEntries),
+      .CacheWays   (CacheWays),
+      .Mshrs       (Mshrs),
+      .VictimSlots (VictimSlots),
+      .LockEntries (LockEntries)
+  ) u_meta (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .cfg_i           (cfg),
@@ -404,7 +420,9 @@ module mtc_top
   );
 
   // Control and error unit
-  mtc_ctrl u_ctrl (
+  mtc_ctrl #(
+      .ErrLogEntries(ErrLogEntries)
+  ) u_ctrl (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .psel_i          (apb_psel_i),
