@@ -61,6 +61,11 @@ be lost (Registers, Commands).
    * - Stored stream
      - 1 to 3,584 bytes (7 sectors)
 
+The metadata cache, its MSHRs, victim buffer and lock table, and the error
+log are sized by parameters of ``mtc_top``. The values above are the
+defaults, which ship and which every test runs (Architecture, section
+Metadata unit sizes, and Registers, section Error log).
+
 Ports
 -----
 
@@ -280,6 +285,49 @@ A failed zero fill cannot leave the page ZERO, because the waiting write
 would then replay, start a new zero fill and hide the error. The page is
 quarantined instead (it held no data), the write answers SLVERR, and software
 releases the page to ZERO when it wants it back.
+
+Metadata answers
+~~~~~~~~~~~~~~~~
+
+The metadata unit answers every request once, with Ok, Retry (and a reason),
+Job, Failed or Aborted. Which of these a requester can see follows from the
+operations it sends.
+
+.. list-table:: Metadata answers by requester
+   :header-rows: 1
+
+   * - Requester
+     - Operations
+     - Possible answers
+   * - host port
+     - lookup read, lookup write
+     - Ok, Job (a read that starts a demand promotion), Retry for a miss, a
+       full MSHR file, a busy or pinned set, a locked page, no free lock entry
+       or no free frame
+   * - migration engine
+     - sweep peek, sweep lock, set referenced, commit, unlock
+     - Ok, Failed (sweep lock, commit, unlock), Aborted (commit), Retry for a
+       miss, a full MSHR file or a busy or pinned set
+   * - control unit
+     - quarantine, release, flush, init
+     - Ok, Failed (init), Retry for a miss, a full MSHR file, a busy or pinned
+       set or a locked page
+
+A host lookup is never answered Failed. Failed means that an operation named
+a lock it does not hold or a state the page no longer has, or that the table
+init failed, and the host port sends none of those operations. A lookup that
+cannot finish answers Retry, and a lookup of a QUARANTINED page answers Ok
+with that state, so the access itself answers SLVERR (Responses).
+
+A migration request is never told to retry on a lock. The requests of a job
+(set referenced, commit, unlock) concern the page that the job holds locked,
+and they are not checked against the lock. A sweep peek reads the state
+whether or not the page is locked, and a sweep lock that finds the page
+locked answers Failed, after which the sweep moves on. Only host lookups and
+control commands wait for an unlock.
+
+Both rules are checked by assertions in ``mtc_meta`` in every simulation, and
+the cover points have no bins for these two answers.
 
 Frames and far slots
 ~~~~~~~~~~~~~~~~~~~~

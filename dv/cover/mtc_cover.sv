@@ -92,8 +92,6 @@ module mtc_cover
     live && host_meta_rsp.valid && host_meta_rsp.status == MetaStatOk);
   c_meta_job: cover property (@(posedge clk_i)
     live && host_meta_rsp.valid && host_meta_rsp.status == MetaStatJob);
-  c_meta_failed: cover property (@(posedge clk_i)
-    live && host_meta_rsp.valid && host_meta_rsp.status == MetaStatFailed);
   c_meta_aborted: cover property (@(posedge clk_i)
     live && mig_meta_rsp.valid && mig_meta_rsp.status == MetaStatAborted);
   c_meta_writeback: cover property (@(posedge clk_i)
@@ -116,10 +114,7 @@ module mtc_cover
       bins set_pinned = {RetrySetPinned};
       bins no_frame = {RetryNoFrame};
     }
-    cp_migrate: coverpoint mig_meta_rsp.reason iff (mig_retry) {
-      bins miss = {RetryMiss};
-      bins locked = {RetryLocked};
-    }
+    cp_migrate: coverpoint mig_meta_rsp.reason iff (mig_retry) {bins miss = {RetryMiss};}
   endgroup
 
   cg_retry retry_cov = new();
