@@ -326,8 +326,13 @@ whether or not the page is locked, and a sweep lock that finds the page
 locked answers Failed, after which the sweep moves on. Only host lookups and
 control commands wait for an unlock.
 
-Both rules are checked by assertions in ``mtc_meta`` in every simulation, and
-the cover points have no bins for these two answers.
+Both rules are checked by assertions in ``mtc_meta`` in every simulation.
+The ``meta_answers`` proof of ``make formal`` shows them for the pipeline of
+a 64-entry cache from the operations of each port alone (k-induction over 4
+steps). Given a host port that may also send a sweep lock, or a migration
+engine that may also send a release, the same harness finds a
+counterexample 4 cycles after reset. The cover points have no bins for these
+two answers.
 
 Frames and far slots
 ~~~~~~~~~~~~~~~~~~~~
