@@ -210,10 +210,10 @@ fill does this, so a cold far read does not pay for a second lookup. A lock
 entry is free only when the migration engine reports the matching job slot
 idle, which includes having no memory response still owed to it.
 
-The pipeline is split over three modules. ``mtc_meta_arbiter`` is stage 0
-and holds the stage 1 register, ``mtc_meta_pipe`` decides stage 1 and
-registers the answers, and ``mtc_meta_release`` queues the frees of release
-commands. The store, the lock table, the MSHRs and the victim buffer have
+The pipeline is split over four modules. ``mtc_meta_arbiter`` is stage 0
+and holds the stage 1 register, ``mtc_meta_match`` compares the tags and
+picks the replacement way, ``mtc_meta_pipe`` decides stage 1 and registers
+the answers, and ``mtc_meta_release`` queues the frees of release commands. The store, the lock table, the MSHRs and the victim buffer have
 their own modules as before.
 
 Metadata unit sizes

@@ -34,6 +34,7 @@ rtl/meta/mtc_meta_victim.sv
 rtl/meta/mtc_meta_walker.sv
 rtl/meta/mtc_meta_arbiter.sv
 rtl/meta/mtc_meta_release.sv
+rtl/meta/mtc_meta_match.sv
 rtl/meta/mtc_meta_pipe.sv
 rtl/meta/mtc_meta.sv
 rtl/decomp/mtc_decomp_pkg.sv

@@ -236,75 +236,42 @@ module mtc_meta_pipe
   // ---------------------------------------------------------------------------
   // Stage 1
   // ---------------------------------------------------------------------------
-  logic         [    PageW-1:0] page;
-  logic         [CacheWays-1:0] way_hit;
-  logic                         hit;
-  logic         [     WayW-1:0] hit_way;
-  meta_fields_t                 current;
-  logic         [CacheWays-1:0] valid_ways;
-  logic                         victim_ok;
-  logic         [     WayW-1:0] victim_way;
-  logic                         victim_dirty;
-  logic         [    PageW-1:0] victim_page;
-  meta_fields_t                 victim_fields;
-  logic         [          2:0] unpinned_count;
-  logic         [   MshrBits:0] set_limit;
+  logic         [ PageW-1:0] page;
+  logic                      hit;
+  logic         [  WayW-1:0] hit_way;
+  meta_fields_t              current;
+  logic         [MshrBits:0] set_limit;
+  logic                      victim_ok;
+  logic         [  WayW-1:0] victim_way;
+  logic                      victim_dirty;
+  logic         [ PageW-1:0] victim_page;
+  meta_fields_t              victim_fields;
 
   assign page      = s1_q.req.page;
   assign s1_page_o = page;
 
-  always_comb begin
-    way_hit        = '0;
-    hit            = 1'b0;
-    hit_way        = '0;
-    unpinned_count = '0;
-    for (int way = CacheWays - 1; way >= 0; way--) begin
-      valid_ways[way] = flags[way].valid;
-      way_hit[way]    = flags[way].valid && (row[way].tag[TagW-1:0] == page[PageW-1:SetBits]);
-      if (way_hit[way]) begin
-        hit     = 1'b1;
-        hit_way = WayW'(way);
-      end
-      if (!pinned[way]) unpinned_count = unpinned_count + 1'b1;
-    end
-    current                = row[hit_way].fields;
-    current.referenced     = flags[hit_way].referenced;
-    current.incompressible = flags[hit_way].incompressible;
-
-    // An entry whose table block can no longer be written reads as
-    // QUARANTINED even while it is still cached
-    if (failed_block_i) current = quarantined_fields();
-    set_limit = (32'(unpinned_count) < SetMshrLimit) ? (MshrBits + 1)'(unpinned_count)
-        : (MshrBits + 1)'(SetMshrLimit);
-  end
-
-  // Replacement: an empty way, else the pseudo-LRU way, else any unpinned way.
-  // Locked ways are always valid, so an empty way is never pinned.
-  always_comb begin
-    victim_ok  = 1'b0;
-    victim_way = '0;
-    if (valid_ways != '1) begin
-      victim_ok = 1'b1;
-      for (int way = CacheWays - 1; way >= 0; way--) begin
-        if (!valid_ways[way]) victim_way = WayW'(way);
-      end
-    end else if (!pinned[plru_victim(plru)]) begin
-      victim_ok  = 1'b1;
-      victim_way = plru_victim(plru);
-    end else begin
-      for (int way = CacheWays - 1; way >= 0; way--) begin
-        if (!pinned[way]) begin
-          victim_ok  = 1'b1;
-          victim_way = WayW'(way);
-        end
-      end
-    end
-    victim_dirty                 = flags[victim_way].valid && flags[victim_way].dirty;
-    victim_page                  = {row[victim_way].tag[TagW-1:0], set};
-    victim_fields                = row[victim_way].fields;
-    victim_fields.referenced     = flags[victim_way].referenced;
-    victim_fields.incompressible = flags[victim_way].incompressible;
-  end
+  mtc_meta_match #(
+      .CacheEntries(CacheEntries),
+      .CacheWays   (CacheWays),
+      .Mshrs       (Mshrs)
+  ) u_match (
+      .tag_i          (page[PageW-1:SetBits]),
+      .set_i          (set),
+      .row_i          (row),
+      .flags_i        (flags),
+      .plru_i         (plru),
+      .pinned_i       (pinned),
+      .failed_block_i (failed_block_i),
+      .hit_o          (hit),
+      .hit_way_o      (hit_way),
+      .current_o      (current),
+      .set_limit_o    (set_limit),
+      .victim_ok_o    (victim_ok),
+      .victim_way_o   (victim_way),
+      .victim_dirty_o (victim_dirty),
+      .victim_page_o  (victim_page),
+      .victim_fields_o(victim_fields)
+  );
 
   // Decision
   meta_rsp_t  rsp_d;
