@@ -375,8 +375,14 @@ A failed, undecided or timed-out proof fails the target, except one marked
    * - ``meta_lock``
      - at most one lock per page, and a lock stays on its page from its take
        until its own release (or a clear), so it is released exactly once
-     - four entries, four pages
+     - four entries, four pages, 256-entry cache
      - abc pdr
+     - unbounded
+   * - ``meta_answers``
+     - a host lookup is never answered Failed, and the migration engine is
+       never told to retry on a lock
+     - pipeline of a 64-entry cache with 4 MSHRs, every other input free
+     - smtbmc yices, k-induction over 4 steps
      - unbounded
    * - ``migrate_job_bound``
      - every job ends within its bound: it stays fewer than 8 cycles in each
@@ -429,6 +435,9 @@ The last ``make formal`` run, on a machine shared with other builds:
    * - ``meta_lock``
      - pass
      - 4
+   * - ``meta_answers``
+     - pass (run alone)
+     - 17
    * - ``migrate_job_bound``
      - pass
      - 19
@@ -493,6 +502,9 @@ The concurrent assertions that carry the same properties in simulation:
      - ``mtc_meta_lock``
      - ``PageLockedOnce``, ``LockKeptUntilRelease``, ``ReleaseHeldLock``,
        ``TakeUnlockedPage``
+   * - ``meta_answers``
+     - ``mtc_meta``
+     - ``HostNeverFailed``, ``MigrationNeverLocked``
    * - ``migrate_job_bound``
      - ``mtc_migrate_job``
      - ``WatchdogFires``, ``ExpiredDrainEnds``
@@ -522,6 +534,12 @@ The assumptions, each a contract of a neighbouring unit:
   commits or unlocks only an entry it found held. The first of these rests on
   the pipeline rule that a locked page stays resident, which the
   ``LockedResident`` and ``FillNeverHits`` assertions check in simulation.
+* ``meta_answers``: the host port sends only lookups, the migration engine
+  only sweep peeks, sweep locks, set-referenced requests, commits and
+  unlocks, and the control unit only its four commands. ``HostOps``,
+  ``MigrationOps`` and ``CtrlOps`` check this in simulation. With either of
+  the first two widened (a host sweep lock, or a migration release), a
+  bounded run of the same harness fails 4 cycles after reset.
 * ``migrate_job_bound`` and ``migrate_job_owner``: the metadata unit, the
   allocator and the drain query answer exactly two cycles after their grant,
   every grant comes within two cycles, and each datapath step and the frame
