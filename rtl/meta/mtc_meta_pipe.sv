@@ -91,8 +91,6 @@ module mtc_meta_pipe
 );
   `include "mtc_assert.svh"
 
-  `include "mtc_assert.svh"
-
   localparam int unsigned TagW = PageW - SetBits;
 
   // Stage 0
@@ -650,7 +648,6 @@ module mtc_meta_pipe
     mig_rsp_o.valid  = rsp_q.valid && (rsp_port_q == PortMig);
     ctrl_rsp_o.valid = rsp_q.valid && (rsp_port_q == PortCtrl);
   end
-
 
   // Frees of released pages
   mtc_meta_release u_release (
