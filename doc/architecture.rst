@@ -262,9 +262,10 @@ background jobs drops to ``LockEntries - 1`` to keep one entry for demand
 work.
 
 Note that the host port matches a set busy wake-up against page bits 9:0.
-With fewer than 1,024 sets a waiter whose page differs from the woken set in
-the bits above the set number hears no wake-up and re-issues after
-``RETRY_BACKSTOP``, which costs time but loses nothing.
+With fewer than 1,024 sets the wake-up carries the set number with zeros
+above it, so a waiter whose page has a one between bit 9 and the top set bit
+hears nothing and re-issues after ``RETRY_BACKSTOP``. This costs time but
+loses nothing.
 
 Jobs
 ----
