@@ -256,6 +256,14 @@ still map to macros. The fields of the package structs keep their full-size
 widths (a wake-up's ``set`` is the set number zero-extended to 10 bits), and
 every array, pointer and assertion inside the unit follows the parameters.
 
+The reduced sizes are not in the test list. We ran the unit bench by hand
+with 256 entries, 4 MSHRs, 2 victim slots and 4 lock entries, and again with
+16 MSHRs. Every directed test passes. The random test passes every check
+except its progress check, which wants at least half of the host answers to
+be other than Retry and read 47% in both runs (seeds 11 to 13). Half of its
+lookups go to a fixed set of 512 pages, twice the size of the reduced cache,
+so most of them miss.
+
 Lock entry ``i`` belongs to job slot ``i``, so a lock table smaller than the
 number of job slots leaves the higher slots unused, and the limit of three
 background jobs drops to ``LockEntries - 1`` to keep one entry for demand
