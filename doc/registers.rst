@@ -339,6 +339,9 @@ The log holds 64 entries. Its size is the ``ErrLogEntries`` parameter of
 for the layout configuration and the reduced test. ``COUNT`` then runs from 0
 to that size. The four banks of the log each hold a quarter of the entries,
 which is why 8 is the smallest size.
+The control unit bench runs at 64 entries. We also ran it by hand at 8,
+with its fill test cut to 12 reports (8 logged, 4 counted as overflow), and
+it passed.
 
 Software reads ``LOG_HEAD``, ``LOG_PAGE`` and ``LOG_SYNDROME``, then writes
 ``LOG_POP`` to move to the next entry. ``VALID`` is 0 when the log is empty, and
