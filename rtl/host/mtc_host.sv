@@ -5,7 +5,15 @@
 // handshake, and retried or hazard-delayed lookups are replayed from here.
 module mtc_host
   import mtc_pkg::*;
-(
+#(
+    parameter int unsigned ReadTrackers = mtc_pkg::ReadTrackers,
+    parameter int unsigned WriteTrackers = mtc_pkg::WriteTrackers,
+    parameter int unsigned ReadSlots = mtc_pkg::ReadSlots,
+    parameter int unsigned WriteSlots = mtc_pkg::WriteSlots,
+    localparam int unsigned ReadTagW = $clog2(ReadTrackers),
+    localparam int unsigned WriteTagW = $clog2(WriteTrackers),
+    localparam int unsigned TagW = (ReadTagW > WriteTagW) ? ReadTagW : WriteTagW
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input logic     rst_early_ni,
@@ -47,6 +55,27 @@ module mtc_host
     output err_report_t err_o
 );
   `include "mtc_assert.svh"
+
+  // Size checks
+  // Tags travel in the 6-bit tag field of a near ID and of a forwarded line,
+  // and the slot rings wrap by truncation, so every count is a power of two
+  // from 2 to 64.
+  function automatic bit legal_count(input int unsigned count);
+    return count >= 2 && count <= 64 && (count & (count - 1)) == 0;
+  endfunction
+
+  if (!legal_count(ReadTrackers)) begin : g_bad_read_trackers
+    $error("ReadTrackers must be a power of two from 2 to 64, not %0d", ReadTrackers);
+  end
+  if (!legal_count(WriteTrackers)) begin : g_bad_write_trackers
+    $error("WriteTrackers must be a power of two from 2 to 64, not %0d", WriteTrackers);
+  end
+  if (!legal_count(ReadSlots)) begin : g_bad_read_slots
+    $error("ReadSlots must be a power of two from 2 to 64, not %0d", ReadSlots);
+  end
+  if (!legal_count(WriteSlots)) begin : g_bad_write_slots
+    $error("WriteSlots must be a power of two from 2 to 64, not %0d", WriteSlots);
+  end
 
   // Every ready and valid output is gated by a port enable flop. Its reset
   // is released one edge ahead of rst_ni and it is set on the next edge, so
@@ -148,10 +177,10 @@ module mtc_host
   logic                                      wr_stage_valid;
   logic                                      wr_alloc_any;
   logic                                      read_older_q;
-  logic      [     ReadTagW-1:0]             issue_tag;
+  logic      [         TagW-1:0]             issue_tag;
   logic                                      rd_queued;
   logic                                      wr_queued;
-  logic      [     ReadTagW-1:0]             queued_tag;
+  logic      [         TagW-1:0]             queued_tag;
 
   always_comb begin
     rd_rsp       = meta_rsp_i;
@@ -160,7 +189,11 @@ module mtc_host
     wr_rsp.valid = meta_rsp_i.valid && meta_rsp_i.tag[MetaTagW-1];
   end
 
-  mtc_host_read u_read (
+  mtc_host_read #(
+      .ReadTrackers (ReadTrackers),
+      .WriteTrackers(WriteTrackers),
+      .ReadSlots    (ReadSlots)
+  ) u_read (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_q),
@@ -206,9 +239,9 @@ module mtc_host
       .pending_first_o (rd_pending_first),
       .pending_last_o  (rd_pending_last),
       .issue_i         (rd_issue),
-      .issue_tag_i     (issue_tag),
+      .issue_tag_i     (issue_tag[ReadTagW-1:0]),
       .queued_i        (rd_queued),
-      .queued_tag_i    (queued_tag),
+      .queued_tag_i    (queued_tag[ReadTagW-1:0]),
       .meta_rsp_i      (rd_rsp),
       .meta_wake_i     (meta_wake_i),
       .tick_i          (tick),
@@ -222,7 +255,11 @@ module mtc_host
       .err_page_o      (rd_err_page)
   );
 
-  mtc_host_write u_write (
+  mtc_host_write #(
+      .ReadTrackers (ReadTrackers),
+      .WriteTrackers(WriteTrackers),
+      .WriteSlots   (WriteSlots)
+  ) u_write (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .cfg_i              (cfg_q),
@@ -375,7 +412,7 @@ module mtc_host
 
   assign rd_queued = replay_valid_q && !replay_req_q.tag[MetaTagW-1];
   assign wr_queued = replay_valid_q && replay_req_q.tag[MetaTagW-1];
-  assign queued_tag = replay_req_q.tag[ReadTagW-1:0];
+  assign queued_tag = replay_req_q.tag[TagW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,7 +466,7 @@ module mtc_host
   end
 
   assign issue_write = meta_req_o.tag[MetaTagW-1];
-  assign issue_tag   = meta_req_o.tag[ReadTagW-1:0];
+  assign issue_tag   = meta_req_o.tag[TagW-1:0];
   assign handshake   = meta_req_o.valid && meta_req_ready_i;
   assign rd_issue    = handshake && !issue_write;
   assign wr_issue    = handshake && issue_write;
@@ -610,7 +647,7 @@ module mtc_host
   always_comb begin
     rd_older_same_id = 1'b0;
     for (int i = 0; i < ReadTrackers; i++) begin
-      if (u_read.entry_q[i].state != u_read.RdFree && ReadTagW'(i) != rd_start_tag
+      if (!u_read.tracker_idle[i] && ReadTagW'(i) != rd_start_tag
           && u_read.fixed_q[i].txn.id == u_read.fixed_q[rd_start_tag].txn.id
           && StampW'(rd_stamp_q[rd_start_tag] - rd_stamp_q[i]) < StampW'(1 << (StampW - 1))) begin
         rd_older_same_id = 1'b1;
@@ -618,7 +655,7 @@ module mtc_host
     end
     wr_older_same_id = 1'b0;
     for (int i = 0; i < WriteTrackers; i++) begin
-      if (u_write.entry_q[i].state != u_write.WrFree && WriteTagW'(i) != wr_answer_tag
+      if (!u_write.tracker_idle[i] && WriteTagW'(i) != wr_answer_tag
           && u_write.fixed_q[i].id == u_write.fixed_q[wr_answer_tag].id
           && StampW'(wr_stamp_q[wr_answer_tag] - wr_stamp_q[i]) < StampW'(1 << (StampW - 1))) begin
         wr_older_same_id = 1'b1;

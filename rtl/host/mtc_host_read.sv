@@ -6,7 +6,13 @@
 // slots by mtc_host_read_data.
 module mtc_host_read
   import mtc_pkg::*;
-(
+#(
+    parameter int unsigned ReadTrackers = mtc_pkg::ReadTrackers,
+    parameter int unsigned WriteTrackers = mtc_pkg::WriteTrackers,
+    parameter int unsigned ReadSlots = mtc_pkg::ReadSlots,
+    localparam int unsigned ReadTagW = $clog2(ReadTrackers),
+    localparam int unsigned WriteTagW = $clog2(WriteTrackers)
+) (
     input  logic     clk_i,
     input  logic     rst_ni,
     input  mtc_cfg_t cfg_i,
@@ -79,6 +85,9 @@ module mtc_host_read
 );
   `include "mtc_assert.svh"
 
+  localparam int unsigned SlotW = $clog2(ReadSlots);
+  localparam int unsigned SlotCountW = SlotW + 1;
+
   typedef enum logic [2:0] {
     RdFree,
     RdHazard,
@@ -91,14 +100,14 @@ module mtc_host_read
   // Fields fixed at allocation
   typedef struct packed {
     host_txn_t        txn;
-    logic [LineW-1:0] base;
-    logic [LineW-1:0] start_slot;
+    logic [SlotW-1:0] base;
+    logic [SlotW-1:0] start_slot;
   } rd_fixed_t;
 
   typedef struct packed {
     rd_state_e                state;
     logic [FrameW-1:0]        frame;
-    logic [LineW-1:0]         near_slot;
+    logic [SlotW-1:0]         near_slot;
     logic [LineCountW-1:0]    lines_in;
     axi_resp_e                resp;
     logic                     poison;
@@ -129,8 +138,8 @@ module mtc_host_read
   logic                         ar_taken;
   logic                         tracker_free;
   logic     [     ReadTagW-1:0] alloc_tag;
-  logic     [        LineW-1:0] slot_base;
-  logic     [   LineCountW-1:0] slot_free_run;
+  logic     [        SlotW-1:0] slot_base;
+  logic     [   SlotCountW-1:0] slot_free_run;
   logic                         alloc_decerr;
   logic                         alloc_disabled;
   logic                         alloc_waits;
@@ -168,11 +177,11 @@ module mtc_host_read
   logic     [ ReadTrackers-1:0] r_eligible;
   logic                         pick_take;
   logic                         slot_write;
-  logic     [        LineW-1:0] slot_write_index;
+  logic     [        SlotW-1:0] slot_write_index;
   logic                         slot_write_poison;
   logic                         fwd_write;
-  logic     [        LineW-1:0] fwd_write_index;
-  logic     [        LineW-1:0] near_tag_slot;
+  logic     [        SlotW-1:0] fwd_write_index;
+  logic     [        SlotW-1:0] near_tag_slot;
 
   // Any free tracker, apart from the search for the lowest one, because the
   // lookup request waits on it
@@ -194,7 +203,8 @@ module mtc_host_read
     end
   end
 
-  assign alloc = stage_valid_q && tracker_free && (stage_q.count <= slot_free_run) && !hold_i;
+  assign alloc = stage_valid_q && tracker_free && (stage_q.count <= LineCountW'(slot_free_run)) &&
+      !hold_i;
   assign stage_valid_o = stage_valid_q;
   assign ar_ready_o = active_i && (!stage_valid_q || alloc);
   assign ar_taken = ar_valid_i && ar_ready_o;
@@ -284,12 +294,12 @@ module mtc_host_read
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .alloc_i      (alloc),
-      .alloc_count_i(stage_q.count),
+      .alloc_count_i(SlotCountW'(stage_q.count)),
       .base_o       (slot_base),
       .free_run_o   (slot_free_run),
       .free_i       (release_valid),
       .free_base_i  (fixed_q[release_tag].base),
-      .free_count_i (fixed_q[release_tag].txn.count)
+      .free_count_i (SlotCountW'(fixed_q[release_tag].txn.count))
   );
 
   // Lookup of each tracker
@@ -339,7 +349,7 @@ module mtc_host_read
   logic                fwd_in_range;
 
   assign near_tag = near_r_i.id[ReadTagW-1:0];
-  assign fwd_tag = fwd_q.tag;
+  assign fwd_tag = fwd_q.tag[ReadTagW-1:0];
   assign near_tag_slot = entry_q[near_tag].near_slot;
   assign near_error = near_r_i.resp[1];
   assign fwd_in_range = fwd_q.line >= fixed_q[fwd_tag].txn.first &&
@@ -348,7 +358,7 @@ module mtc_host_read
   assign slot_write_index = near_tag_slot;
   assign slot_write_poison = near_error;
   assign fwd_write = fwd_q.valid && entry_q[fwd_tag].state == RdJob && fwd_in_range;
-  assign fwd_write_index = fixed_q[fwd_tag].base + (fwd_q.line - fixed_q[fwd_tag].txn.first);
+  assign fwd_write_index = fixed_q[fwd_tag].base + SlotW'(fwd_q.line - fixed_q[fwd_tag].txn.first);
   assign err_o = near_r_valid_i && near_error && !entry_q[near_tag].err_sent;
   assign err_page_o = fixed_q[near_tag].txn.page;
 
@@ -419,7 +429,7 @@ module mtc_host_read
 
       // Near R beats land in the next slot
       if (near_hit) begin
-        entry_d[i].near_slot = entry_q[i].near_slot + LineW'(1);
+        entry_d[i].near_slot = entry_q[i].near_slot + SlotW'(1);
         if (entry_q[i].near_slot == fixed_q[i].start_slot) entry_d[i].start_in = 1'b1;
         if (near_r_i.last) begin
           entry_d[i].data_done = 1'b1;
@@ -494,7 +504,7 @@ module mtc_host_read
         if (alloc && alloc_tag == ReadTagW'(i)) begin
           fixed_q[i].txn        <= stage_q;
           fixed_q[i].base       <= slot_base;
-          fixed_q[i].start_slot <= slot_base + (stage_q.start - stage_q.first);
+          fixed_q[i].start_slot <= slot_base + SlotW'(stage_q.start - stage_q.first);
         end
       end
     end
@@ -570,7 +580,10 @@ module mtc_host_read
   logic                 pick_valid;
   logic [ReadSlots-1:0] slot_filled;
 
-  mtc_host_read_data u_data (
+  mtc_host_read_data #(
+      .ReadTrackers(ReadTrackers),
+      .ReadSlots   (ReadSlots)
+  ) u_data (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .r_valid_o        (r_valid_o),
@@ -729,6 +742,11 @@ module mtc_host_read
   end
 
   `MTC_ASSERT(TrackerCountInRange, busy_count <= ($bits(busy_count))'(ReadTrackers), clk_i, rst_ni)
+  // A burst with more lines than there are slots is never allocated. Only a
+  // reduced ReadSlots allows one, and its traffic must stay within that many
+  // lines per burst.
+  `MTC_ASSERT(BurstFitsSlots, stage_valid_q |-> stage_q.count <= LineCountW'(ReadSlots), clk_i,
+              rst_ni)
   `MTC_ASSERT(NearQueueNeverFull, !(near_queue_push && near_queue_full), clk_i, rst_ni)
   `MTC_ASSERT(NearBeatOwned, near_r_valid_i |-> entry_q[near_r_i.id[ReadTagW-1:0]].state == RdNear,
               clk_i, rst_ni)

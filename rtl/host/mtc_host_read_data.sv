@@ -5,7 +5,12 @@
 // from the slot of its line.
 module mtc_host_read_data
   import mtc_pkg::*;
-(
+#(
+    parameter int unsigned ReadTrackers = mtc_pkg::ReadTrackers,
+    parameter int unsigned ReadSlots = mtc_pkg::ReadSlots,
+    localparam int unsigned ReadTagW = $clog2(ReadTrackers),
+    localparam int unsigned SlotW = $clog2(ReadSlots)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -23,9 +28,9 @@ module mtc_host_read_data
     input  logic      [         2:0] pick_size_i,
     input  logic                     pick_fixed_i,
     input  logic      [         7:0] pick_len_i,
-    input  logic      [   LineW-1:0] pick_base_i,
+    input  logic      [   SlotW-1:0] pick_base_i,
     input  logic      [   LineW-1:0] pick_first_i,
-    input  logic      [   LineW-1:0] pick_start_slot_i,
+    input  logic      [   SlotW-1:0] pick_start_slot_i,
     input  logic                     pick_no_data_i,
     input  axi_resp_e                pick_resp_i,
     input  logic                     pick_poison_i,
@@ -35,15 +40,15 @@ module mtc_host_read_data
     output logic [ReadTagW-1:0] release_tag_o,
 
     input logic                  alloc_i,
-    input logic [     LineW-1:0] alloc_base_i,
+    input logic [     SlotW-1:0] alloc_base_i,
     input logic [LineCountW-1:0] alloc_count_i,
 
     input  logic                 near_write_i,
-    input  logic [    LineW-1:0] near_index_i,
+    input  logic [    SlotW-1:0] near_index_i,
     input  logic [NearDataW-1:0] near_data_i,
     input  logic                 near_poison_i,
     input  logic                 fwd_write_i,
-    input  logic [    LineW-1:0] fwd_index_i,
+    input  logic [    SlotW-1:0] fwd_index_i,
     input  logic [NearDataW-1:0] fwd_data_i,
     input  logic                 fwd_poison_i,
     output logic [ReadSlots-1:0] filled_o
@@ -59,7 +64,7 @@ module mtc_host_read_data
     logic [2:0]          size;
     logic                fixed;
     logic [7:0]          beats_left;
-    logic [LineW-1:0]    base;
+    logic [SlotW-1:0]    base;
     logic [LineW-1:0]    first;
     logic                no_data;
     axi_resp_e           resp;
@@ -87,8 +92,8 @@ module mtc_host_read_data
   logic                   advance;
   logic                   issue;
   logic                   issue_last;
-  logic   [    LineW-1:0] slot;
-  logic   [    LineW-1:0] burst_slot;
+  logic   [    SlotW-1:0] slot;
+  logic   [    SlotW-1:0] burst_slot;
   logic   [         11:0] step_addr;
   logic   [         11:0] step_next;
   logic   [          2:0] step_size;
@@ -97,7 +102,7 @@ module mtc_host_read_data
   logic   [NearDataW-1:0] near_line;
   logic   [NearDataW-1:0] fwd_line;
 
-  function automatic logic [ReadSlots-1:0] range_mask(input logic [LineW-1:0] base,
+  function automatic logic [ReadSlots-1:0] range_mask(input logic [SlotW-1:0] base,
                                                       input logic [LineCountW-1:0] count);
     logic [ReadSlots-1:0] ones;
     ones = (count >= LineCountW'(ReadSlots)) ? '1 : ((ReadSlots'(1) << count) - ReadSlots'(1));
@@ -133,7 +138,7 @@ module mtc_host_read_data
 
   // Beat selection
   assign advance = !beat_q.valid || r_ready_i;
-  assign burst_slot = burst_q.base + (burst_q.addr[11:6] - burst_q.first);
+  assign burst_slot = burst_q.base + SlotW'(burst_q.addr[11:6] - burst_q.first);
   assign pick_take_o = advance && !burst_q.active && pick_valid_i;
   assign slot = burst_q.active ? burst_slot : pick_start_slot_i;
   assign issue = burst_q.active ? (advance && (burst_q.no_data || filled_q[burst_slot])) : pick_take_o;

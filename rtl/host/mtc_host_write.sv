@@ -6,7 +6,13 @@
 // B answers follow the order of AWs per ID.
 module mtc_host_write
   import mtc_pkg::*;
-(
+#(
+    parameter int unsigned ReadTrackers = mtc_pkg::ReadTrackers,
+    parameter int unsigned WriteTrackers = mtc_pkg::WriteTrackers,
+    parameter int unsigned WriteSlots = mtc_pkg::WriteSlots,
+    localparam int unsigned ReadTagW = $clog2(ReadTrackers),
+    localparam int unsigned WriteTagW = $clog2(WriteTrackers)
+) (
     input  logic     clk_i,
     input  logic     rst_ni,
     input  mtc_cfg_t cfg_i,
@@ -86,6 +92,9 @@ module mtc_host_write
 );
   `include "mtc_assert.svh"
 
+  localparam int unsigned SlotW = $clog2(WriteSlots);
+  localparam int unsigned SlotCountW = SlotW + 1;
+
   typedef enum logic [2:0] {
     WrFree,
     WrHazard,
@@ -99,7 +108,7 @@ module mtc_host_write
   typedef struct packed {
     wr_state_e                state;
     logic [FrameW-1:0]        frame;
-    logic [LineW-1:0]         base;
+    logic [SlotW-1:0]         base;
     axi_resp_e                resp;
     logic                     has_pred;
     logic [WriteTagW-1:0]     pred;
@@ -128,8 +137,8 @@ module mtc_host_write
   logic                     aw_taken;
   logic                     tracker_free;
   logic [    WriteTagW-1:0] alloc_tag;
-  logic [        LineW-1:0] slot_base;
-  logic [   LineCountW-1:0] slot_free_run;
+  logic [        SlotW-1:0] slot_base;
+  logic [   SlotCountW-1:0] slot_free_run;
   logic                     alloc_decerr;
   logic                     alloc_disabled;
   logic                     alloc_waits;
@@ -320,15 +329,17 @@ module mtc_host_write
       .Slots(WriteSlots),
       .Frees(2)
   ) u_slots (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_i      (slot_alloc),
-      .alloc_count_i(fixed_q[head_tag].count),
-      .base_o       (slot_base),
-      .free_run_o   (slot_free_run),
-      .free_i       ({drop_valid, near_release}),
-      .free_base_i  ({entry_q[drop_tag].base, entry_q[near_release_tag].base}),
-      .free_count_i ({fixed_q[drop_tag].count, fixed_q[near_release_tag].count})
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .alloc_i(slot_alloc),
+      .alloc_count_i(SlotCountW'(fixed_q[head_tag].count)),
+      .base_o(slot_base),
+      .free_run_o(slot_free_run),
+      .free_i({drop_valid, near_release}),
+      .free_base_i({entry_q[drop_tag].base, entry_q[near_release_tag].base}),
+      .free_count_i({
+        SlotCountW'(fixed_q[drop_tag].count), SlotCountW'(fixed_q[near_release_tag].count)
+      })
   );
 
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_lookup
@@ -456,7 +467,10 @@ module mtc_host_write
   logic                 w_done;
   logic [WriteTagW-1:0] w_done_tag;
 
-  mtc_host_write_data u_data (
+  mtc_host_write_data #(
+      .WriteTrackers(WriteTrackers),
+      .WriteSlots   (WriteSlots)
+  ) u_data (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .active_i          (active_i),
@@ -697,6 +711,8 @@ module mtc_host_write
   end
 
   `MTC_ASSERT(TrackerCountInRange, busy_count <= ($bits(busy_count))'(WriteTrackers), clk_i, rst_ni)
+  `MTC_ASSERT(BurstFitsSlots, stage_valid_q |-> stage_q.count <= LineCountW'(WriteSlots), clk_i,
+              rst_ni)
   `MTC_ASSERT(AnswerWhileLooking,
               ((lookup_ok | lookup_job | lookup_fail | lookup_timeout) & ~looking) == '0, clk_i,
               rst_ni)

@@ -6,7 +6,12 @@
 // AWs.
 module mtc_host_write_data
   import mtc_pkg::*;
-(
+#(
+    parameter int unsigned WriteTrackers = mtc_pkg::WriteTrackers,
+    parameter int unsigned WriteSlots = mtc_pkg::WriteSlots,
+    localparam int unsigned WriteTagW = $clog2(WriteTrackers),
+    localparam int unsigned SlotW = $clog2(WriteSlots)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic active_i,
@@ -21,8 +26,8 @@ module mtc_host_write_data
     // transaction at the head of the W order, and its slots
     output logic [ WriteTagW-1:0] head_tag_o,
     input  logic [LineCountW-1:0] head_count_i,
-    input  logic [     LineW-1:0] slot_base_i,
-    input  logic [LineCountW-1:0] slot_free_run_i,
+    input  logic [     SlotW-1:0] slot_base_i,
+    input  logic [       SlotW:0] slot_free_run_i,
     output logic                  slot_alloc_o,
     input  logic [          11:0] head_addr_i,
     input  logic [          11:0] head_wrap_mask_i,
@@ -37,7 +42,7 @@ module mtc_host_write_data
     input  logic                     aw_sent_i,
     input  logic    [ WriteTagW-1:0] aw_sent_tag_i,
     output logic    [ WriteTagW-1:0] near_head_tag_o,
-    input  logic    [     LineW-1:0] near_head_base_i,
+    input  logic    [     SlotW-1:0] near_head_base_i,
     input  logic    [LineCountW-1:0] near_head_count_i,
     output logic                     near_w_valid_o,
     output near_w_t                  near_w_o,
@@ -57,7 +62,7 @@ module mtc_host_write_data
     logic [2:0]           size;
     logic                 fixed;
     logic [7:0]           beats_left;
-    logic [LineW-1:0]     base;
+    logic [SlotW-1:0]     base;
     logic [LineW-1:0]     first;
   } host_burst_t;
 
@@ -69,7 +74,7 @@ module mtc_host_write_data
   typedef struct packed {
     logic                 active;
     logic [WriteTagW-1:0] tag;
-    logic [LineW-1:0]     slot;
+    logic [SlotW-1:0]     slot;
     logic [LineW-1:0]     beats_left;
   } near_burst_t;
 
@@ -86,12 +91,12 @@ module mtc_host_write_data
   logic        [WriteSlots-1:0] touched_q;
   logic        [WriteSlots-1:0] alloc_mask;
   logic                         w_take;
-  logic        [     LineW-1:0] w_slot;
+  logic        [     SlotW-1:0] w_slot;
   logic        [          11:0] w_next;
   logic                         near_advance;
   logic                         near_issue;
   logic                         near_last;
-  logic        [     LineW-1:0] near_slot;
+  logic        [     SlotW-1:0] near_slot;
   logic                         near_valid_q;
   logic                         near_last_q;
   logic        [     Lanes-1:0] lane_write;
@@ -99,7 +104,7 @@ module mtc_host_write_data
   slot_line_t                   slot_mask;
   slot_line_t                   slot_out;
 
-  function automatic logic [WriteSlots-1:0] range_mask(input logic [LineW-1:0] base,
+  function automatic logic [WriteSlots-1:0] range_mask(input logic [SlotW-1:0] base,
                                                        input logic [LineCountW-1:0] count);
     logic [WriteSlots-1:0] ones;
     ones = (count >= LineCountW'(WriteSlots)) ? '1 : ((WriteSlots'(1) << count) - WriteSlots'(1));
@@ -125,8 +130,8 @@ module mtc_host_write_data
 
   assign w_ready_o = active_i && host_q.active;
   assign w_take = w_valid_i && w_ready_o;
-  assign w_slot = host_q.base + (host_q.addr[11:6] - host_q.first);
-  assign order_pop = !order_empty && (head_count_i <= slot_free_run_i) &&
+  assign w_slot = host_q.base + SlotW'(host_q.addr[11:6] - host_q.first);
+  assign order_pop = !order_empty && (head_count_i <= LineCountW'(slot_free_run_i)) &&
                      (!host_q.active || (w_take && host_q.beats_left == 8'd0));
   assign slot_alloc_o = order_pop;
 
@@ -229,7 +234,7 @@ module mtc_host_write_data
       near_d.beats_left = LineW'(near_head_count_i - LineCountW'(1));
     end
     if (near_issue) begin
-      near_d.slot       = near_slot + LineW'(1);
+      near_d.slot       = near_slot + SlotW'(1);
       near_d.beats_left = near_d.beats_left - LineW'(1);
       if (near_last) near_d.active = 1'b0;
     end

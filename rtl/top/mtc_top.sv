@@ -2,7 +2,13 @@
 // every unit sees the synchronized reset only.
 module mtc_top
   import mtc_pkg::*;
-(
+#(
+    // host port
+    parameter int unsigned ReadTrackers = mtc_pkg::ReadTrackers,
+    parameter int unsigned WriteTrackers = mtc_pkg::WriteTrackers,
+    parameter int unsigned ReadSlots = mtc_pkg::ReadSlots,
+    parameter int unsigned WriteSlots = mtc_pkg::WriteSlots
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -241,7 +247,12 @@ module mtc_top
   assign host_bresp_o = host_b.resp;
 
   // Host port and request tracker
-  mtc_host u_host (
+  mtc_host #(
+      .ReadTrackers (ReadTrackers),
+      .WriteTrackers(WriteTrackers),
+      .ReadSlots    (ReadSlots),
+      .WriteSlots   (WriteSlots)
+  ) u_host (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .rst_early_ni    (rst_early_n),
