@@ -326,13 +326,14 @@ Open weaknesses
        shared far slot above), which is why the proofs assume that only the
        holder frees the watched slot.
    * - Host port proof depth
-     - The host units take their tracker and slot counts from the package,
-       so the ``host`` proof runs at full size and is bounded at 12 cycles
-       (smtbmc bitwuzla, 525 s run alone on a loaded machine, against 253 s
-       for 8 cycles). That is enough for two transactions of one ID, or a
-       write and a read of one line, to meet. Whether retried lookups or late
-       near bursts fit in 12 cycles has not been checked with covers.
-       Simulation checks the same properties in every test.
+     - The ``host`` proof runs at 4 read and 4 write trackers with 4 line
+       slots each and is bounded at 13 cycles (abc bmc3, 399 s run alone on
+       a machine with a load average of about 30). That is enough for two
+       transactions of one ID, or a write and a read of one line, to meet.
+       Whether retried lookups or late near bursts fit in 13 cycles has not
+       been checked with covers, and the proof does not see more than four
+       trackers of a kind busy at once. Simulation checks the same
+       properties at full size in every test.
    * - Lock table proof contract
      - The ``meta_lock`` proof assumes that stage 1 takes a lock only for a
        page its lookup found unlocked. For a fill this rests on the rule that

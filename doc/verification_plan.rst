@@ -396,9 +396,10 @@ A failed, undecided or timed-out proof fails the target, except one marked
        order, B responses of one ID leave in AW order, and a read of a line
        with an older write outstanding is not looked up until that write can
        no longer change memory
-     - full size, two IDs, two pages of two lines, bursts of one or two lines
-     - smtbmc bitwuzla
-     - 12 cycles
+     - 4 read and 4 write trackers with 4 line slots each, two IDs, two
+       pages of two lines, bursts of one or two lines
+     - abc bmc3
+     - 13 cycles
    * - ``alloc``
      - a slot is handed out at most once until its holder frees it, whatever
        the ring entries, the restored pointers and the start contents of the
@@ -436,7 +437,7 @@ The last ``make formal`` run, on a machine shared with other builds:
      - pass
      - 424
    * - ``host``
-     - pass (8 cycles, now 12, see below)
+     - pass (full size, 8 cycles, since reduced, see below)
      - 253
    * - ``alloc_layout``
      - pass
@@ -466,9 +467,15 @@ The last ``make formal`` run, on a machine shared with other builds:
      - pass (run alone)
      - 489
 
-The four slot runs and the ``host`` proof at 12 cycles (525 s) were timed one
-at a time with the commands of the proof list, on the same loaded machine but
-not in a full ``make formal`` run.
+The four slot runs were timed one at a time with the commands of the proof
+list, on the same loaded machine but not in a full ``make formal`` run.
+
+The ``host`` proof was timed the same way, alone, with a load average of
+about 30 on the 8-core machine. At full size it reached 12 cycles with
+smtbmc bitwuzla in 2,972 s. At 4 read and 4 write trackers with 4 line slots
+each it reached 13 cycles with abc bmc3 in 399 s. Each tracker count is a
+parameter of the harness, and the unit keeps its full size in every
+simulation test.
 
 The ``near_arb`` row is from a later run of that proof alone, after the
 arbiter's grants became registers.

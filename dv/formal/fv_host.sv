@@ -1,10 +1,18 @@
-// Formal harness of the host port at full size. Two watched reads, two
-// watched writes and one watched write-read pair carry the ordering and
-// hazard properties. The metadata unit answers each lookup two cycles after
-// its handshake, and the near memory answers only trackers waiting for it.
+// Formal harness of the host port at 4 read and 4 write trackers with 4 line
+// slots each. Two watched reads, two watched writes and one watched
+// write-read pair carry the ordering and hazard properties. The metadata unit
+// answers each lookup two cycles after its handshake, and the near memory
+// answers only trackers waiting for it.
 module fv_host
   import mtc_pkg::*;
-(
+#(
+  parameter int unsigned ReadTrackers  = 4,
+  parameter int unsigned WriteTrackers = 4,
+  parameter int unsigned ReadSlots     = 4,
+  parameter int unsigned WriteSlots    = 4,
+  localparam int unsigned ReadTagW     = $clog2(ReadTrackers),
+  localparam int unsigned WriteTagW    = $clog2(WriteTrackers)
+) (
   input logic         clk_i,
   input logic         rst_ni,
   input mtc_cfg_t     cfg_i,
@@ -39,7 +47,12 @@ module fv_host
 
   assign fwd = '0;
 
-  mtc_host u_host (
+  mtc_host #(
+    .ReadTrackers (ReadTrackers),
+    .WriteTrackers(WriteTrackers),
+    .ReadSlots    (ReadSlots),
+    .WriteSlots   (WriteSlots)
+  ) u_host (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .rst_early_ni    (rst_ni),

@@ -4,10 +4,10 @@ prove
 [options]
 mode bmc
 vcd off
-depth 12
+depth 13
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_verilog -lib macros.v
