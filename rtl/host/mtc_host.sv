@@ -57,9 +57,10 @@ module mtc_host
   `include "mtc_assert.svh"
 
   // Size checks
-  // Tags travel in the 6-bit tag field of a near ID and of a forwarded line,
-  // and the slot rings wrap by truncation, so every count is a power of two
-  // from 2 to 64.
+  // A tracker tag travels in the 6-bit tag field of a near ID and of a
+  // forwarded line, and a burst never touches more lines than a page has, so
+  // no count goes above 64. Slot indexes wrap by truncation, and the pick
+  // trees are balanced, so every count is a power of two.
   function automatic bit legal_count(input int unsigned count);
     return count >= 2 && count <= 64 && (count & (count - 1)) == 0;
   endfunction
