@@ -6,6 +6,9 @@ TOP := mtc_top
 RTL_F := rtl/mtc.f
 VLT := rtl/lint/verilator.vlt
 
+# Reduced size configuration, shared with the layout configuration
+include syn/reduced.mk
+
 VERILATOR ?= verilator
 TB_OPT ?= -O2
 VERILATOR_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert --timing \

@@ -110,6 +110,57 @@ were granted, and the first beat of an AW may go out with it when no earlier
 write is open. Every source keeps RREADY and BREADY high, because one stalled
 source would stall every other.
 
+Host port sizes
+---------------
+
+The tracker and line-slot counts of the host port are parameters of
+``mtc_host`` and of ``mtc_top``. The defaults come from ``mtc_pkg`` and are
+what ships. Smaller values are used only for layout trials, the ``host``
+proof and one top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Legal values
+     - Reduced configuration
+   * - ``ReadTrackers``
+     - 64
+     - power of two, 2 to 64
+     - 8
+   * - ``WriteTrackers``
+     - 32
+     - power of two, 2 to 64
+     - 4
+   * - ``ReadSlots``
+     - 64
+     - power of two, 2 to 64
+     - 8
+   * - ``WriteSlots``
+     - 64
+     - power of two, 2 to 64
+     - 8
+
+A tracker's tag travels in the 6-bit tag field of a near ID and in the
+forward tag of a demand job, so we cannot address more than 64 trackers of
+a kind. The slot rings wrap by dropping the carry, which is why every count
+is a power of two. An illegal value stops elaboration with an ``$error``.
+
+A transaction takes one slot for every line it touches, and it waits until
+that many slots are free in a row. With fewer slots than a page has lines, a
+burst that touches more lines than there are slots is never allocated, and
+its channel stops. For example, at ``ReadSlots`` = 8 a 16-beat full-line
+WRAP read hangs the read channel. A reduced configuration must therefore
+only see bursts within its slot counts, and the assertion ``BurstFitsSlots``
+fires on a staged burst that breaks this rule.
+
+The reduced configuration of the whole block is kept as ``Name=value``
+words in the make variable ``MTC_REDUCED_PARAMS``, in a plain make file that
+the Makefile includes and the layout configuration can include as well. The
+``top_small`` bench is built with it and runs ``tier_round_trip`` with
+bursts of at most 8 lines.
+
 Metadata requests
 -----------------
 

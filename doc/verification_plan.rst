@@ -21,6 +21,10 @@ Benches
    * - ``dv/tb/top``
      - ``mtc_top`` with host driver, near and far memory models, APB driver
      - transaction-level model of pages, entries and tiers, liblz4, zlib
+   * - ``dv/tb/top_small``
+     - the top-level bench built at the reduced size configuration, which
+       runs ``tier_round_trip`` with bursts of at most 8 lines
+     - as the top-level bench
    * - ``dv/tb/decomp``
      - ``mtc_decomp`` alone, corpus and crafted streams, fuzzing
      - ``LZ4_decompress_safe`` at 4,096 bytes, zlib ``crc32``
