@@ -334,6 +334,16 @@ Open weaknesses
        been checked with covers, and the proof does not see more than four
        trackers of a kind busy at once. Simulation checks the same
        properties at full size in every test.
+   * - Reduced write slots in synthesis
+     - At ``WriteSlots`` = 8 the write buffer holds 4,608 bits (576 a slot),
+       so with ``SYNTHESIS`` defined the RAM wrapper tiles it from 64-deep
+       register-file macros and selects address bits 5:0 of a 3-bit
+       address, which ``read_slang`` rejects. The host port of the reduced
+       configuration therefore does not elaborate for synthesis or layout
+       until the wrapper handles a depth below 64. Simulation keeps flops and
+       is not affected. ``mtc_host`` alone at 8 read and 4 write trackers
+       and 8 read slots elaborates and passes the structural checks of
+       ``make elab`` with 4 or 64 write slots.
    * - Lock table proof contract
      - The ``meta_lock`` proof assumes that stage 1 takes a lock only for a
        page its lookup found unlocked. For a fill this rests on the rule that
