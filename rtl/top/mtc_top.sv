@@ -3,6 +3,12 @@
 module mtc_top
   import mtc_pkg::*;
 #(
+    // host port
+    parameter int unsigned ReadTrackers = mtc_pkg::ReadTrackers,
+    parameter int unsigned WriteTrackers = mtc_pkg::WriteTrackers,
+    parameter int unsigned ReadSlots = mtc_pkg::ReadSlots,
+    parameter int unsigned WriteSlots = mtc_pkg::WriteSlots,
+
     // metadata unit
     parameter int unsigned CacheEntries = mtc_pkg::CacheEntries,
     parameter int unsigned CacheWays = mtc_pkg::CacheWays,
@@ -251,7 +257,12 @@ module mtc_top
   assign host_bresp_o = host_b.resp;
 
   // Host port and request tracker
-  mtc_host u_host (
+  mtc_host #(
+      .ReadTrackers (ReadTrackers),
+      .WriteTrackers(WriteTrackers),
+      .ReadSlots    (ReadSlots),
+      .WriteSlots   (WriteSlots)
+  ) u_host (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .rst_early_ni    (rst_early_n),
