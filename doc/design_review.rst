@@ -505,7 +505,7 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        written data. The case holds and the tests pass.
      - none
      - No change.
-     - ``top_review3_second_write``, ``top_review3_second_write_late``
+     - ``top_demote_overlap_write``, ``top_demote_overlap_write_late``
    * - R5-7
      - A near SLVERR on line 20 of the second demotion's frame read while
        the first stream waits for far AWREADY. The second demotion reports
@@ -515,7 +515,7 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        passes.
      - none
      - No change.
-     - ``top_review3_second_slverr``
+     - ``top_demote_overlap_near_slverr``
    * - R5-8
      - A reset 300 cycles after the second demotion's frame read, with far
        AWREADY low and both output halves in use. The block comes back
@@ -523,7 +523,7 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        read back. The case holds and the test passes.
      - none
      - No change.
-     - ``top_review3_handover_reset``
+     - ``top_demote_overlap_reset``
    * - R5-9
      - ``JOB_TIMEOUT`` is 1,500 and far AWREADY stays low for 6,000 cycles
        from the first demotion's frame read. The second demotion ends at
@@ -540,8 +540,8 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        bursts, and the job slot frees the new slot once the B is back OKAY
        (or retires it after an error). The compressor is released when the
        job gives up, so the next demotion moves up.
-     - ``top_review3_second_watchdog`` (passes),
-       ``top_review3_second_watchdog_slverr``
+     - ``top_demote_overlap_watchdog`` (passes),
+       ``top_demote_overlap_watchdog_slverr``
    * - R5-10
      - Twenty class-1 pages are dry while the class has two slots (pages 2
        to 21, after pages 0 and 1 took the slots). Pages 2 to 17 are
@@ -555,7 +555,7 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        every turn pages 18 to 20 took the jobs and page 21 found none. The
        hand now stays on a candidate until a background job ends, and the
        test sees 16 pages compressed once and 4 on every turn.
-     - ``top_review3_dry_overflow``
+     - ``top_dry_table_overflow``
    * - R5-11
      - A dry page rewritten by the host so that it packs to class 3 is
        demoted FAR in class 3, and after the sweep is stopped and restarted
@@ -563,7 +563,7 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        the test passes.
      - none
      - No change.
-     - ``top_review3_dry_rewrite_restart``
+     - ``top_dry_rewrite_restart``
    * - R5-12
      - Three class-1 pages share the class's two slots, so one page is dry.
        In each round the host reads the dry page, and once the sweep
@@ -584,7 +584,7 @@ frame write's B, the worst stream ends at 566 cycles, well inside the
        the demotion ended at ``EMPTY_RING`` and entered the page. The sweep
        now keeps the pages of its locked demotions until their unlock and
        does not enter one that a peek found referenced.
-     - ``top_review3_dry_free_race``
+     - ``top_dry_free_race``
 
 Flag clear, compressor deadline and the later fixes
 ---------------------------------------------------
@@ -632,7 +632,7 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        reads back once AWREADY returns.
      - none
      - No change.
-     - ``top_review4_demand_slot_far_stall``
+     - ``top_demand_slot_far_stall``
    * - R6-2
      - Four write promotions of FAR pages take every lock entry (far
        latency 800, ``JOB_TIMEOUT`` 300), and a write to a ZERO page waits
@@ -642,7 +642,7 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        after it was issued.
      - none
      - No change.
-     - ``top_review4_failed_unlock_other_page``
+     - ``top_failed_unlock_other_page``
    * - R6-3
      - ``INIT`` on a disabled block after zero fills and reads have left
        dirty and clean entries in three ways of sets 0 to 127. A ``FLUSH``
@@ -652,7 +652,7 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        every read returns zeros and the audit matches the model.
      - none
      - No change.
-     - ``top_review4_init_after_traffic``
+     - ``top_init_after_traffic``
    * - R6-4
      - Zero and random pages reach the compressor while a compressible
        page's result waits in the other output half for far AWREADY (held
@@ -665,8 +665,8 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        AWREADY is still low.
      - none
      - No change.
-     - ``top_review4_late_abort_held_result``,
-       ``top_review4_late_abort_gave_up``
+     - ``top_late_abort_held_result``,
+       ``top_late_abort_gave_up``
    * - R6-5
      - A write then a read, a read then a write, and two writes of one
        line, the second issued 0 to 95 cycles after the first with 40 cycles
@@ -674,7 +674,7 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        the second is accepted. The case holds for all 288 pairs.
      - none
      - No change.
-     - ``top_review4_hazard_release_sweep``
+     - ``top_hazard_release_delays``
    * - R6-6
      - Every earlier test placed the table at address 0, so the reworked
        entry address adders never carried into bit 32. Here the table, the
@@ -684,7 +684,7 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        holds. The audit and the allocator audit after ``SAVE`` match.
      - none
      - No change.
-     - ``top_review4_high_layout``
+     - ``top_layout_high_addresses``
    * - R6-7
      - A planned reset in the order the register section gives: ``FLUSH``
        with the block enabled, ``ENABLE`` cleared, the jobs in flight left
@@ -706,10 +706,10 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        ``JOBS_BUSY`` polled until 0, ``FLUSH``, ``SAVE``. A demotion that
        gave up its far burst holds its slot until the burst ends, so a
        ``SAVE`` in that window is refused as well.
-     - ``top_review4_planned_reset_in_flight`` (old order, the first
+     - ``top_planned_reset_in_flight`` (old order, the first
        ``SAVE`` is refused and the retry after a second ``FLUSH`` restores
-       every page), ``top_review4_planned_reset_documented``,
-       ``top_review4_save_job_in_flight``, ``ctrl``, ``meta_init``
+       every page), ``top_planned_reset_documented``,
+       ``top_save_job_in_flight``, ``ctrl``, ``meta_init``
    * - R6-8
      - Reads of six FAR pages in different burst shapes (256 beats of 8
        bytes, a 16-line WRAP, a narrow FIXED burst, a single byte, a whole
@@ -720,7 +720,7 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        read back.
      - none
      - No change.
-     - ``top_review4_withdraw_burst_shapes``
+     - ``top_withdraw_burst_shapes``
    * - R6-9
      - Zero fills and ``RELEASE`` commands of class 0 are interleaved over
        eight rounds (64 fills and 65 releases on 48 frames), so frames move
@@ -730,7 +730,7 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        the allocator audit after ``SAVE`` finds no lost frame.
      - none
      - No change.
-     - ``top_review4_prefetch_churn``
+     - ``top_alloc_prefetch_churn``
    * - R6-10
      - Write-backs fail for good in table blocks 1 and 10, and in blocks 3
        and 14 with the table across 4 GiB. The case holds. Only the pages
@@ -738,8 +738,8 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        around and between them read and write as before.
      - none
      - No change.
-     - ``top_review4_failed_blocks_apart``,
-       ``top_review4_failed_blocks_apart_high``
+     - ``top_meta_wb_failed_blocks_apart``,
+       ``top_meta_wb_failed_blocks_apart_high``
    * - R6-11
      - ``PAGE_COUNT`` is lowered to 122 and 121 and raised to 256 on a
        disabled block, and reads and writes of pages 120 to 123 are accepted
@@ -748,4 +748,4 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        others are served.
      - none
      - No change.
-     - ``top_review4_page_count_change``
+     - ``top_page_count_change``

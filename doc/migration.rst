@@ -60,7 +60,7 @@ The decoded lines of the current decode and the 64 zero lines of a zero fill
 take turns on the engine's frame write path. Zero fills of different job
 slots are served in turn after the last one served, so a burst of zero fills
 on two slots cannot hold off a third slot until its watchdog fires
-(``top_review4_init_after_traffic`` ran into this with a fixed order).
+(``top_init_after_traffic`` ran into this with a fixed order).
 
 A demand promotion or serve job that waits for a stream buffer, or holds
 one while a background promotion decodes ahead of it, preempts that
@@ -174,9 +174,9 @@ first frame read, the first demotion's ``JOB_TIMEOUT`` is in the log 1,825
 cycles after its frame read and the second one's 1,826 cycles after its own
 (the test polls the log every 50 cycles). Every page reads back intact once
 AWREADY returns, and the allocator audit finds no slot lost (``make test``,
-``top_review3_second_watchdog``). When the B of the burst left behind answers
+``top_demote_overlap_watchdog``). When the B of the burst left behind answers
 SLVERR, the first slot is retired instead and logged once
-(``top_review3_second_watchdog_slverr``).
+(``top_demote_overlap_watchdog_slverr``).
 
 Bandwidth cap
 -------------

@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "mtc_regs.h"
 #include "tests.h"
 
@@ -90,4 +92,13 @@ void sweep_demoting(Bench& bench, uint32_t low_watermark) {
   bench.apb_write(MTC_SWEEP_INTERVAL, 4);
   bench.apb_write(MTC_BW_BYTES, 0x10000);
   bench.apb_write(MTC_BW_BURST, 0x10000);
+}
+
+uint64_t median(std::vector<uint64_t> values) {
+  std::sort(values.begin(), values.end());
+  return values.empty() ? 0 : values[values.size() / 2];
+}
+
+uint64_t largest(const std::vector<uint64_t>& values) {
+  return values.empty() ? 0 : *std::max_element(values.begin(), values.end());
 }

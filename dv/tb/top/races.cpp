@@ -225,3 +225,101 @@ void expect_log_codes(Bench& bench, const char* name, const std::set<unsigned>& 
   }
   if (matching) *matching = hits;
 }
+
+std::vector<std::shared_ptr<PageBytes>> compressible_corpus(unsigned count, unsigned skip, int longest) {
+  std::vector<std::shared_ptr<PageBytes>> pages;
+  unsigned seen = 0;
+  for (auto& page : corpus_pages()) {
+    if (page.kind != PageClass::Elf && page.kind != PageClass::Python) continue;
+    auto bytes = std::make_shared<PageBytes>(page.bytes);
+    int length = lz4_length(*bytes);
+    if (length <= 0 || length > longest) continue;
+    if (seen++ < skip) continue;
+    pages.push_back(bytes);
+    if (pages.size() == count) break;
+  }
+  TB_CHECK(pages.size() == count, "corpus has only %zu pages of at most %d stored bytes past the first %u",
+           pages.size(), longest, skip);
+  return pages;
+}
+
+TableView flushed_table(Bench& bench) {
+  uint32_t status = bench.command(MTC_OP_FLUSH);
+  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "FLUSH ended with an error (CMD_STATUS %#x)", status);
+  return read_table(bench);
+}
+
+void expect_clean_log(Bench& bench, const char* name) {
+  auto log = bench.pop_log();
+  for (auto& entry : log)
+    tb_note("%s: log code %u source %u page %#llx syndrome %#x", name, entry.code, entry.source,
+            (unsigned long long)entry.page, entry.syndrome);
+  TB_CHECK(log.empty(), "%s: %zu errors logged in a run that injects none", name, log.size());
+}
+
+void expect_log_pages(Bench& bench, const char* name, const std::set<std::pair<unsigned, uint64_t>>& wanted) {
+  std::set<std::pair<unsigned, uint64_t>> seen;
+  for (auto& entry : bench.pop_log()) {
+    tb_note("%s: log code %u source %u page %#llx quarantined %d", name, entry.code, entry.source,
+            (unsigned long long)entry.page, entry.quarantined);
+    TB_CHECK(!entry.quarantined, "%s: page %#llx quarantined", name, (unsigned long long)entry.page);
+    seen.insert({entry.code, entry.page});
+  }
+  for (auto& item : seen)
+    TB_CHECK(wanted.count(item), "%s: unexpected log code %u for page %#llx", name, item.first,
+             (unsigned long long)item.second);
+  for (auto& item : wanted)
+    TB_CHECK(seen.count(item), "%s: no log code %u for page %#llx", name, item.first,
+             (unsigned long long)item.second);
+}
+
+void read_back(Bench& bench, uint64_t count) {
+  for (uint64_t page = 0; page < count; page++) bench.host.push(line_read(uint8_t(page & 15), page, 0, 64));
+  bench.drain(200000);
+}
+
+uint32_t job_timeout(Bench& bench) { return uint32_t(bench.args.num("job_timeout", MTC_JOB_TIMEOUT_RESET)); }
+
+bool is_frame_read(uint8_t id) { return (id >> 6) == kSourceMigrate && ((id >> 4) & 3) == 1; }
+
+void FrameReads::attach(Bench& bench) {
+  const Layout& l = bench.model.layout;
+  bench.near.on_ar = [this, &bench, &l](uint8_t id, uint64_t addr, unsigned) {
+    if (!is_frame_read(id) || addr < l.frame_base || addr >= l.frame_addr(l.frame_count) || addr % 4096) return;
+    auto found = page_of_frame.find((addr - l.frame_base) / 4096);
+    uint64_t page = found == page_of_frame.end() ? ~0ULL : found->second;
+    order.push_back({page, bench.cycle});
+    count[page]++;
+  };
+}
+
+void PortMonitor::attach(Bench& bench) {
+  bench.on_cycle = [this, &bench] { sample(bench); };
+}
+
+void PortMonitor::channel(Bench& bench, unsigned index, bool valid, bool ready, uint8_t id, uint64_t addr,
+                          unsigned len, bool far, bool write) {
+  if (valid && !pending[index]) {
+    bursts.push_back(PortBurst{bench.cycle, far, write, id, addr, (len + 1) * (far ? 32u : 64u)});
+    if (on_burst) on_burst(bursts.back());
+  }
+  pending[index] = valid && !ready;
+}
+
+void PortMonitor::sample(Bench& bench) {
+  Vmtc_top* t = bench.top;
+  channel(bench, 0, t->near_arvalid_o, t->near_arready_i, t->near_arid_o, t->near_araddr_o, t->near_arlen_o, false,
+          false);
+  channel(bench, 1, t->near_awvalid_o, t->near_awready_i, t->near_awid_o, t->near_awaddr_o, t->near_awlen_o, false,
+          true);
+  channel(bench, 2, t->far_arvalid_o, t->far_arready_i, t->far_arid_o, t->far_araddr_o, t->far_arlen_o, true, false);
+  channel(bench, 3, t->far_awvalid_o, t->far_awready_i, t->far_awid_o, t->far_awaddr_o, t->far_awlen_o, true, true);
+  far_aw_waiting = pending[3];
+}
+
+uint64_t PortMonitor::background_bytes(uint64_t from, uint64_t to) const {
+  uint64_t total = 0;
+  for (auto& burst : bursts)
+    if (burst.background() && burst.cycle >= from && burst.cycle < to) total += burst.bytes;
+  return total;
+}

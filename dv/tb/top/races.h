@@ -64,3 +64,60 @@ std::vector<std::shared_ptr<PageBytes>> far_contents(unsigned count);
 // Pops the error log, fails on a code outside the allowed set and counts the rest
 void expect_log_codes(Bench& bench, const char* name, const std::set<unsigned>& allowed,
                       unsigned* matching = nullptr);
+
+// Compressible corpus pages of at most longest stored bytes, after the first skip of them
+std::vector<std::shared_ptr<PageBytes>> compressible_corpus(unsigned count, unsigned skip = 0,
+                                                            int longest = int(kStreamMax));
+
+// Flushes the metadata cache and reads the table
+TableView flushed_table(Bench& bench);
+
+// Pops the error log and fails on any entry
+void expect_clean_log(Bench& bench, const char* name);
+
+// Pops the error log and fails unless it holds exactly the wanted codes and pages, none quarantined
+void expect_log_pages(Bench& bench, const char* name, const std::set<std::pair<unsigned, uint64_t>>& wanted);
+
+// Full-page reads of pages 0 up to count, drained
+void read_back(Bench& bench, uint64_t count);
+
+uint32_t job_timeout(Bench& bench);
+
+// Demotion frame reads by page, in grant order
+bool is_frame_read(uint8_t id);
+
+struct FrameReads {
+  std::map<uint64_t, uint64_t> page_of_frame;
+  std::vector<std::pair<uint64_t, uint64_t>> order;  // page, cycle
+  std::map<uint64_t, unsigned> count;
+  void attach(Bench& bench);
+};
+
+// Bursts at the memory ports, each taken in the cycle its VALID is first asserted
+struct PortBurst {
+  static constexpr unsigned kMigrateSource = 3;
+  static constexpr unsigned kBackgroundBit = 4;
+  uint64_t cycle;
+  bool far, write;
+  uint8_t id;
+  uint64_t addr;
+  unsigned bytes;
+  bool migration() const { return far || (id >> 6) == kMigrateSource; }
+  bool background() const { return migration() && (id & kBackgroundBit); }
+  bool frame_write() const { return !far && write && (id >> 6) == kMigrateSource && ((id >> 4) & 3) == 0; }
+  bool frame_read() const { return !far && !write && (id >> 6) == kMigrateSource && ((id >> 4) & 3) == 1; }
+  unsigned slot() const { return id & 3; }
+};
+
+struct PortMonitor {
+  std::vector<PortBurst> bursts;
+  std::function<void(const PortBurst&)> on_burst;
+  bool pending[4] = {};
+  bool far_aw_waiting = false;
+
+  void attach(Bench& bench);
+  void channel(Bench& bench, unsigned index, bool valid, bool ready, uint8_t id, uint64_t addr, unsigned len,
+               bool far, bool write);
+  void sample(Bench& bench);
+  uint64_t background_bytes(uint64_t from, uint64_t to = ~0ULL) const;
+};

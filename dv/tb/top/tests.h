@@ -36,3 +36,5 @@ std::vector<Page>& corpus_pages();
 std::shared_ptr<PageBytes> corpus_page(PageClass kind, unsigned index);
 void print_stats(Bench& bench, const char* name);
 void sweep_demoting(Bench& bench, uint32_t low_watermark);
+uint64_t median(std::vector<uint64_t> values);
+uint64_t largest(const std::vector<uint64_t>& values);

@@ -2,16 +2,15 @@
 #include <zlib.h>
 
 #include <algorithm>
+#include <set>
 
 #include "mtc_regs.h"
-#include "tests.h"
+#include "races.h"
 
 namespace {
 
-int lz4_length(const PageBytes& page) {
-  std::vector<char> out(LZ4_compressBound(4096));
-  return LZ4_compress_default(reinterpret_cast<const char*>(page.data()), out.data(), 4096, int(out.size()));
-}
+constexpr unsigned kBackgroundBit = 4;
+constexpr uint64_t kStreamBound = 1200;
 
 // Corpus pages of one class that fit in 7 sectors
 std::vector<std::shared_ptr<PageBytes>> far_candidates(PageClass kind, unsigned count) {
@@ -389,5 +388,145 @@ TOP_TEST(promote_under_writes) {
   TB_CHECK(counters[MTC_CNT_PROMOTION] == far_reads.size(), "PROMOTION %u, expected %zu", counters[MTC_CNT_PROMOTION],
            far_reads.size());
   print_stats(bench, "promote_under_writes");
+  bench.audit();
+}
+
+// Full-line host writes saturate the near AW channel while background promotions decode, and demand
+// reads of other FAR pages arrive in the middle of those decodes
+TOP_TEST(bg_promote_under_writes) {
+  Layout& l = bench.model.layout;
+  l.page_count = 512;
+  l.frame_count = 192;
+  bench.clear_table();
+  preload_near_range(bench, 0, 32);
+  auto contents = compressible_corpus(54);
+  std::map<uint64_t, uint64_t> page_of_sector;
+  std::set<uint64_t> background_pages, demand_pages;
+  for (unsigned i = 0; i < 48; i++) {
+    auto loaded = bench.preload_far(100 + i, contents[i], i % 3 == 2);
+    mark_referenced(bench, loaded.page);
+    page_of_sector[loaded.sector] = loaded.page;
+    background_pages.insert(loaded.page);
+  }
+  std::vector<uint64_t> demands;
+  for (unsigned i = 0; i < 6; i++) {
+    auto loaded = bench.preload_far(200 + i, contents[48 + i]);
+    page_of_sector[loaded.sector] = loaded.page;
+    demand_pages.insert(loaded.page);
+    demands.push_back(loaded.page);
+  }
+  // A short near latency lets 32 single-line writes keep the near AW channel busy every cycle
+  bench.near.config.latency_min = bench.near.config.latency_max = 16;
+  bench.near.config.ready_percent = 100;
+  bench.start();
+  bench.host.config.valid_percent = 100;
+  bench.host.config.bready_percent = 100;
+  bench.host.config.rready_percent = 100;
+
+  // Background streams from their first far AR to the AW of their last frame line
+  struct Stream {
+    uint64_t page, start, end = 0;
+  };
+  std::vector<Stream> streams;
+  int running[4] = {-1, -1, -1, -1};
+  unsigned wrong_bit = 0;
+  PortMonitor ports;
+  ports.on_burst = [&](const PortBurst& burst) {
+    if (burst.far && !burst.write) {
+      auto found = page_of_sector.find(burst.addr / kSectorBytes);
+      if (found == page_of_sector.end()) return;
+      bool background = background_pages.count(found->second) != 0;
+      if (bool(burst.id & kBackgroundBit) != background) wrong_bit++;
+      if (burst.addr % kSectorBytes) return;
+      running[burst.slot()] = background ? int(streams.size()) : -1;
+      if (background) streams.push_back(Stream{found->second, burst.cycle});
+    } else if (burst.frame_write() && burst.background() && (burst.addr % 4096) + burst.bytes == 4096) {
+      int index = running[burst.slot()];
+      if (index >= 0 && !streams[size_t(index)].end) streams[size_t(index)].end = burst.cycle;
+      running[burst.slot()] = -1;
+    }
+  };
+  ports.attach(bench);
+  uint64_t storm_cycles = 0, aw_busy = 0;
+  auto sample_ports = bench.on_cycle;
+  bench.on_cycle = [&] {
+    sample_ports();
+    if (!bench.host.idle()) {
+      storm_cycles++;
+      aw_busy += bench.top->near_awvalid_o;
+    }
+  };
+  auto decoding = [&] {
+    for (int index : running)
+      if (index >= 0) return true;
+    return false;
+  };
+
+  set_policy(bench, 0, 0, 100, 0x100000, 0x100000);
+  bench.enable(true, true);
+
+  unsigned round = 0, overlapped = 0;
+  std::vector<uint64_t> latencies;
+  std::vector<HostTxnPtr> demand_reads;
+  for (uint64_t page : demands) {
+    for (unsigned i = 0; i < 1500; i++, round++)
+      bench.host.push(line_write(bench.rng, uint8_t(round % 16), round % 32, bench.rng.below(64), 1));
+    bench.run_until(decoding, 20000, "a background promotion to start its stream");
+    bench.run(bench.rng.range(60, 250));
+    overlapped += decoding();
+    auto read = line_read(uint8_t(64 + page % 64), page, 0, 64);
+    demand_reads.push_back(read);
+    bench.host.push(read);
+    bench.run_until([&] { return read->done; }, 40000, "the demand read of a FAR page");
+    latencies.push_back(read->done_cycle - read->accept_cycle);
+  }
+  bench.drain(400000);
+  // A preempted promotion leaves its page FAR, so it may come back on a later turn or not at all
+  const size_t expected = background_pages.size() + demands.size();
+  uint64_t start = bench.cycle;
+  while (read_counter(bench, MTC_CNT_PROMOTION) + read_counter(bench, MTC_CNT_PREEMPT) < expected &&
+         bench.cycle - start < 60000)
+    bench.run(500);
+  quiesce(bench);
+
+  std::vector<uint64_t> stream_times;
+  unsigned unfinished = 0;
+  for (auto& stream : streams) {
+    if (!stream.end) {
+      unfinished++;
+      continue;
+    }
+    stream_times.push_back(stream.end - stream.start);
+  }
+  auto counters = bench.read_counters();
+  std::string demand_text;
+  for (uint64_t latency : latencies) demand_text += " " + std::to_string(latency);
+  tb_note("bg_promote_under_writes: %u single-line host writes, near AWVALID high in %.1f%% of the cycles with host "
+          "traffic, demand reads AR to last beat:%s (%u of %zu issued while a background stream was running)",
+          round, 100.0 * double(aw_busy) / double(std::max<uint64_t>(storm_cycles, 1)), demand_text.c_str(),
+          overlapped, demands.size());
+  tb_note("bg_promote_under_writes: %zu background streams ended, far AR to last frame line median %llu max %llu, "
+          "%u abandoned, PROMOTION %u PREEMPT %u JOB_TIMEOUT %u",
+          stream_times.size(), (unsigned long long)median(stream_times), (unsigned long long)largest(stream_times),
+          unfinished, counters[MTC_CNT_PROMOTION], counters[MTC_CNT_PREEMPT], counters[MTC_CNT_JOB_TIMEOUT]);
+  TB_CHECK(overlapped > 0, "no demand read met a running background stream, so the case was not reached");
+  TB_CHECK(wrong_bit == 0, "%u far reads carry the wrong background bit for their job", wrong_bit);
+  for (size_t i = 0; i < latencies.size(); i++)
+    TB_CHECK(latencies[i] <= kStreamBound, "demand read of page %llu took %llu cycles from AR, bound %llu",
+             (unsigned long long)demand_reads[i]->page(), (unsigned long long)latencies[i],
+             (unsigned long long)kStreamBound);
+  for (auto& stream : streams)
+    TB_CHECK(!stream.end || stream.end - stream.start <= kStreamBound,
+             "background stream of page %llu took %llu cycles from its far AR to its last frame line, bound %llu",
+             (unsigned long long)stream.page, (unsigned long long)(stream.end - stream.start),
+             (unsigned long long)kStreamBound);
+  TB_CHECK(!stream_times.empty(), "no background stream ended");
+  TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0, "JOB_TIMEOUT %u", counters[MTC_CNT_JOB_TIMEOUT]);
+  TB_CHECK(counters[MTC_CNT_PROMOTION] >= demands.size() && counters[MTC_CNT_PROMOTION] <= expected &&
+               counters[MTC_CNT_PROMOTION] + counters[MTC_CNT_PREEMPT] >= expected,
+           "PROMOTION %u PREEMPT %u for %zu pages", counters[MTC_CNT_PROMOTION], counters[MTC_CNT_PREEMPT], expected);
+  expect_clean_log(bench, "bg_promote_under_writes");
+  bench.on_cycle = nullptr;
+  print_stats(bench, "bg_promote_under_writes");
   bench.audit();
 }

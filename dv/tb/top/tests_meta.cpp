@@ -1,7 +1,9 @@
 #include "mtc_regs.h"
-#include "tests.h"
+#include "races.h"
 
 namespace {
+
+constexpr unsigned kCacheSets = 1024;
 
 MemFault entry_fault(const Layout& layout, uint64_t page, MemFault::Kind kind, bool on_read, int count) {
   MemFault fault;
@@ -388,4 +390,272 @@ TOP_TEST(meta_wb_slverr) {
   bench.drain();
   print_stats(bench, "meta_wb_slverr");
   bench.audit(false);
+}
+
+// Reads, writes, fills and evictions of one cache set in consecutive cycles, then the flags in the table
+TOP_TEST(flags_same_set) {
+  Layout& l = bench.model.layout;
+  l.page_count = 8 * kCacheSets;
+  bench.clear_table();
+  preload_near_range(bench, 0, 2);
+
+  // Eight pages in each of two neighbouring sets, twice the ways of a set
+  struct Tracked {
+    uint64_t page;
+    bool near, incompressible, referenced;
+    bool written = false, accessed = false;
+  };
+  std::vector<Tracked> pages;
+  for (uint64_t set : {3, 4})
+    for (uint64_t k = 0; k < 8; k++) {
+      Tracked tracked{set + kCacheSets * k, k != 7, bench.rng.chance(50), bench.rng.chance(50)};
+      if (tracked.near) {
+        bench.preload_near(tracked.page, random_page(bench.rng));
+        EntryFields fields = unpack_fields(bench.read_raw_entry(tracked.page));
+        fields.incompressible = tracked.incompressible;
+        fields.referenced = tracked.referenced;
+        bench.write_entry(tracked.page, fields);
+      } else {
+        bench.preload_zero(tracked.page);
+        tracked.incompressible = tracked.referenced = false;
+      }
+      pages.push_back(tracked);
+    }
+  bench.near.config.latency_min = 2;
+  bench.near.config.latency_max = 14;
+  bench.near.config.ready_percent = 100;
+  bench.start();
+  bench.host.config.valid_percent = 100;
+  bench.host.config.rready_percent = 100;
+  bench.host.config.bready_percent = 100;
+
+  auto check_table = [&](const char* when) {
+    uint32_t status = bench.command(MTC_OP_FLUSH);
+    TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "FLUSH ended with an error (CMD_STATUS %#x)", status);
+    unsigned set_bits = 0;
+    for (auto& tracked : pages) {
+      SecdedResult decoded = secded_decode(bench.read_raw_entry(tracked.page));
+      TB_CHECK(decoded.kind == SecdedResult::kClean, "%s: page %#llx entry has syndrome %#x", when,
+               (unsigned long long)tracked.page, decoded.syndrome);
+      EntryFields f = unpack_fields(decoded.corrected);
+      bool near = tracked.near || tracked.written;
+      TB_CHECK(f.state == (near ? kNear : kZero), "%s: page %#llx is %s", when, (unsigned long long)tracked.page,
+               state_name(f.state));
+      bool incompressible = tracked.incompressible && !tracked.written;
+      TB_CHECK(f.incompressible == incompressible, "%s: page %#llx has incompressible %d, expected %d (initially %d, "
+               "%s)",
+               when, (unsigned long long)tracked.page, f.incompressible, incompressible, tracked.incompressible,
+               tracked.written ? "written" : "never written");
+      if (near) {
+        bool referenced = tracked.referenced || tracked.accessed;
+        TB_CHECK(f.referenced == referenced, "%s: page %#llx has referenced %d, expected %d (initially %d, %s)", when,
+                 (unsigned long long)tracked.page, f.referenced, referenced, tracked.referenced,
+                 tracked.accessed ? "accessed" : "never accessed");
+      }
+      set_bits += f.incompressible + f.referenced;
+    }
+    tb_note("flags_same_set: %s: flags of %zu pages match, %u bits set", when, pages.size(), set_bits);
+  };
+
+  // Bursts of single-line requests accepted back to back, so lookups of one set follow each other cycle by cycle
+  const unsigned rounds = unsigned(bench.args.num("rounds", 24));
+  unsigned reads = 0, writes = 0;
+  for (unsigned round = 0; round < rounds; round++) {
+    std::vector<std::pair<size_t, HostTxnPtr>> batch;
+    unsigned count = bench.rng.range(4, 24);
+    for (unsigned i = 0; i < count; i++) {
+      size_t pick = bench.rng.below(unsigned(pages.size()));
+      auto& tracked = pages[pick];
+      bool write = bench.rng.chance(25) || (round == rounds - 1 && i < 2);
+      uint8_t id = uint8_t(bench.rng.below(32));
+      unsigned line = bench.rng.below(64);
+      auto txn = write ? line_write(bench.rng, id, tracked.page, line, 1) : line_read(id, tracked.page, line, 1);
+      batch.emplace_back(pick, txn);
+      bench.host.push(txn);
+      write ? writes++ : reads++;
+    }
+    bench.drain();
+    for (auto& [pick, txn] : batch) {
+      TB_CHECK(txn->write ? txn->bresp == kOkay : txn->poisoned_beats() == 0, "request to page %#llx failed",
+               (unsigned long long)pages[pick].page);
+      pages[pick].accessed = true;
+      if (txn->write) pages[pick].written = true;
+    }
+    if (round % 8 == 7) check_table(("round " + std::to_string(round + 1)).c_str());
+  }
+  tb_note("flags_same_set: %u reads and %u writes of 16 pages in sets 3 and 4", reads, writes);
+
+  // QUARANTINE of NEAR pages while other pages of the same set are read, then RELEASE
+  std::vector<size_t> targets;
+  for (size_t i = 0; i < 8 && targets.size() < 2; i++)
+    if (pages[i].near || pages[i].written) targets.push_back(i);
+  TB_CHECK(targets.size() == 2, "fewer than two NEAR pages in set 3");
+  uint32_t frames[2];
+  for (unsigned i = 0; i < 2; i++) frames[i] = unpack_fields(bench.read_raw_entry(pages[targets[i]].page)).frame;
+  uint32_t free_before = bench.apb_read(MTC_FREE_FRAMES);
+  for (size_t i = 2; i < 8; i++) {
+    bench.host.push(line_read(uint8_t(i), pages[i].page, 5, 1));
+    pages[i].accessed = true;
+  }
+  for (unsigned i = 0; i < 2; i++) {
+    uint64_t page = pages[targets[i]].page;
+    bench.model.page(page).may_error = true;
+    bench.model.page(page).quarantine_on_error = false;
+    bench.apb_write(MTC_CMD_PAGE, uint32_t(page));
+    bench.apb_write(MTC_CMD, MTC_OP_QUARANTINE);
+    bench.host.push(line_read(uint8_t(40 + i), pages[(i + 3) % 8].page, 9, 1));
+    bench.run_until([&] { return !(bench.apb_read(MTC_CMD_STATUS) & MTC_CMD_STATUS_BUSY); }, 20000,
+                    "QUARANTINE to finish");
+    bench.model.page(page).quarantined_since = bench.cycle;
+  }
+  bench.drain();
+  uint32_t status = bench.command(MTC_OP_FLUSH);
+  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "FLUSH ended with an error (CMD_STATUS %#x)", status);
+  for (unsigned i = 0; i < 2; i++) {
+    uint64_t page = pages[targets[i]].page;
+    EntryFields f = unpack_fields(bench.read_raw_entry(page));
+    TB_CHECK(f.state == kQuarantined && f.incompressible && f.frame == frames[i], "quarantined NEAR page %#llx reads "
+             "%s with incompressible %d and frame %u, expected its frame %u to stay valid",
+             (unsigned long long)page, state_name(f.state), f.incompressible, f.frame, frames[i]);
+  }
+  for (unsigned i = 0; i < 2; i++) {
+    uint64_t page = pages[targets[i]].page;
+    status = bench.command(MTC_OP_RELEASE, page);
+    TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "RELEASE of page %#llx ended with CMD_STATUS %#x",
+             (unsigned long long)page, status);
+    bench.model.release(page, bench.cycle);
+    pages[targets[i]] = Tracked{page, false, false, false};
+  }
+  bench.run_until([&] { return bench.apb_read(MTC_FREE_FRAMES) >= free_before + 2; }, 20000,
+                  "the two released frames to return");
+  bench.run(500);
+  uint32_t free_after = bench.apb_read(MTC_FREE_FRAMES);
+  TB_CHECK(free_after == free_before + 2, "FREE_FRAMES went from %u to %u after releasing two NEAR pages",
+           free_before, free_after);
+  check_table("after QUARANTINE and RELEASE");
+  expect_log_codes(bench, "flags_same_set", {});
+  print_stats(bench, "flags_same_set");
+  bench.audit();
+}
+
+// INIT after traffic has left dirty entries in every way of the low sets. Nothing cached before the INIT may
+// come back, neither to back-to-back lookups of neighbouring sets nor to the flush.
+TOP_TEST(init_after_traffic) {
+  Layout& l = bench.model.layout;
+  l.page_count = 4096;
+  l.frame_count = 1024;
+  bench.clear_table();
+  bench.start();
+  bench.host.config.valid_percent = 100;
+  bench.host.config.rready_percent = 100;
+  bench.host.config.bready_percent = 100;
+
+  // Zero fills in two ways of sets 0 to 127, and clean ZERO entries in a third
+  const uint64_t span = bench.args.num("span", 128);
+  for (uint64_t page = 0; page < span; page++) {
+    bench.host.push(line_write(bench.rng, uint8_t(page & 15), page, unsigned(page % 64), 1));
+    bench.host.push(line_write(bench.rng, uint8_t(page & 15), 1024 + page, unsigned((page + 7) % 64), 1));
+    bench.host.push(line_read(uint8_t(page & 15), 2048 + page, 0, 1));
+  }
+  bench.drain(400000);
+
+  bench.enable(false);
+  uint32_t status = bench.command(MTC_OP_INIT, 0, 400000);
+  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "INIT ended with an error (CMD_STATUS %#x)", status);
+  bench.model.forget_history();
+
+  // A flush before any lookup must find nothing dirty
+  status = bench.command(MTC_OP_FLUSH);
+  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "FLUSH after INIT ended with an error (CMD_STATUS %#x)", status);
+  for (uint64_t page = 0; page < l.page_count; page++) {
+    Entry128 raw = bench.read_raw_entry(page);
+    TB_CHECK(raw.lo == 0 && raw.hi == 0, "page %llu has a nonzero table entry after INIT and FLUSH",
+             (unsigned long long)page);
+  }
+  bench.enable(true);
+  bench.run(20);
+
+  // Neighbouring sets of one flag word, back to back, in each of the written ways
+  for (uint64_t base : {uint64_t(0), uint64_t(1024), uint64_t(8), uint64_t(1032)})
+    for (uint64_t page = base; page < base + 8; page++) bench.host.push(line_read(uint8_t(page & 15), page, 0, 64));
+  bench.drain();
+  for (uint64_t page = 16; page < 24; page++) {
+    bench.host.push(line_write(bench.rng, uint8_t(page & 15), page, unsigned(page), 2));
+    bench.host.push(line_read(uint8_t(page & 15), page + 1, 0, 4));
+  }
+  bench.drain();
+
+  // Flush and compare the whole table, then read every page touched before the INIT
+  bench.audit();
+  for (uint64_t page = 0; page < span; page++) {
+    bench.host.push(line_read(uint8_t(page & 15), page, unsigned(page % 64), 1));
+    bench.host.push(line_read(uint8_t(page & 15), 1024 + page, unsigned((page + 7) % 64), 1));
+  }
+  bench.drain(200000);
+  bench.audit();
+  auto counters = bench.read_counters();
+  TB_CHECK(counters[MTC_CNT_META_UNCORR] == 0 && counters[MTC_CNT_ALLOC_FAULT] == 0, "META_UNCORR %u ALLOC_FAULT %u",
+           counters[MTC_CNT_META_UNCORR], counters[MTC_CNT_ALLOC_FAULT]);
+  print_stats(bench, "init_after_traffic");
+}
+
+// Write-backs fail for good in two table blocks far apart. Only the pages of those two blocks may read as
+// QUARANTINED afterwards, and the blocks between them must go on working.
+TOP_TEST(meta_wb_failed_blocks_apart) {
+  Layout& l = bench.model.layout;
+  l.page_count = 4096;
+  l.frame_count = 64;
+  if (bench.args.num("high_table", 0)) l.table_base = 0x0FFFF8000ULL;
+  bench.clear_table();
+  const uint64_t first_block = bench.args.num("first_block", 1), second_block = bench.args.num("second_block", 10);
+  const std::vector<uint64_t> failing = {first_block * 256 + 3, second_block * 256 + 9};
+  std::vector<uint64_t> healthy;
+  for (uint64_t block : {uint64_t(0), first_block + 1, (first_block + second_block) / 2, second_block - 1,
+                         second_block + 1})
+    healthy.push_back(block * 256 + 5);
+  for (uint64_t page : failing) bench.preload_near(page, random_page(bench.rng));
+  for (uint64_t page : healthy) bench.preload_near(page, random_page(bench.rng));
+  bench.start();
+
+  // Dirty entries for the two failing pages, then their write-backs answer SLVERR for good
+  for (uint64_t page : failing) bench.host.push(line_write(bench.rng, 1, page, 0, 1));
+  bench.drain();
+  for (uint64_t page : failing) {
+    MemFault fault;
+    fault.kind = MemFault::kSlverr;
+    fault.on_read = false;
+    fault.on_write = true;
+    fault.low = l.entry_addr(page);
+    fault.high = fault.low + 16;
+    bench.near.faults.push_back(fault);
+  }
+  for (uint64_t page : failing)
+    for (uint64_t other = page & ~255ULL; other < (page & ~255ULL) + 256; other++) bench.model.page(other).may_error = true;
+  uint32_t status = bench.command(MTC_OP_FLUSH);
+  std::set<uint64_t> logged;
+  for (auto& entry : bench.pop_log()) {
+    tb_note("meta_wb_failed_blocks_apart: log code %u page %#llx", entry.code, (unsigned long long)entry.page);
+    TB_CHECK(entry.code == MTC_ERR_META_WB_SLVERR, "unexpected log code %u", entry.code);
+    logged.insert(entry.page);
+  }
+  tb_note("meta_wb_failed_blocks_apart: FLUSH status %#x, write-back failures %d and %d", status,
+          bench.near.faults[0].hits, bench.near.faults[1].hits);
+  for (uint64_t page : failing)
+    TB_CHECK(logged.count(page), "no ErrMetaWbSlverr report for page %llu", (unsigned long long)page);
+
+  // Pages of the healthy blocks, none of them cached yet, read and write as before
+  for (uint64_t page : healthy) {
+    bench.host.push(line_read(2, page, 0, 64));
+    bench.host.push(line_write(bench.rng, 3, page, 9, 1));
+  }
+  bench.drain();
+  for (uint64_t page : failing) bench.model.page(page).quarantined_since = bench.cycle;
+  for (uint64_t page : failing) bench.host.push(line_read(4, page, 0, 1));
+  bench.drain();
+  std::string text;
+  for (uint64_t page : healthy) text += " " + std::to_string(page);
+  tb_note("meta_wb_failed_blocks_apart: failed blocks %llu and %llu, healthy pages read back:%s",
+          (unsigned long long)first_block, (unsigned long long)second_block, text.c_str());
+  bench.near.faults.clear();
+  print_stats(bench, "meta_wb_failed_blocks_apart");
 }

@@ -1,13 +1,19 @@
 #include <lz4.h>
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
+#include <set>
+#include <stdexcept>
 #include <string>
 
 #include "mtc_regs.h"
 #include "tests.h"
 
 namespace {
+
+constexpr unsigned kSourceMigrate = 3;
+constexpr uint64_t kFarLatencyTarget = 420;
 
 void fixed_latency(MemModel& memory, unsigned cycles) {
   memory.config.latency_min = memory.config.latency_max = cycles;
@@ -42,9 +48,37 @@ void warm(Bench& bench, const std::vector<uint64_t>& pages) {
   bench.drain();
 }
 
-uint64_t median(std::vector<uint64_t> values) {
-  std::sort(values.begin(), values.end());
-  return values.empty() ? 0 : values[values.size() / 2];
+// Sequences of an LZ4 block, one per token
+unsigned lz4_sequences(const std::vector<uint8_t>& block) {
+  size_t at = 0;
+  unsigned sequences = 0;
+  auto length = [&](unsigned nibble) {
+    size_t total = nibble;
+    if (nibble == 15)
+      while (at < block.size()) {
+        uint8_t more = block[at++];
+        total += more;
+        if (more != 255) break;
+      }
+    return total;
+  };
+  while (at < block.size()) {
+    uint8_t token = block[at++];
+    sequences++;
+    at += length(token >> 4);
+    if (at >= block.size()) break;
+    at += 2;
+    length(token & 15);
+  }
+  return sequences;
+}
+
+std::vector<uint8_t> lz4_block(const PageBytes& page) {
+  std::vector<uint8_t> out(LZ4_compressBound(4096));
+  int length = LZ4_compress_default(reinterpret_cast<const char*>(page.data()), reinterpret_cast<char*>(out.data()),
+                                    4096, int(out.size()));
+  out.resize(length > 0 ? size_t(length) : 0);
+  return out;
 }
 
 }  // namespace
@@ -264,5 +298,160 @@ TOP_TEST(perf_far_latency) {
            (unsigned long long)promote_hit.worst());
   TB_CHECK(promote_miss.worst() <= 420, "last line took %llu cycles with a metadata miss",
            (unsigned long long)promote_miss.worst());
+  bench.audit();
+}
+
+// The far-page latency of perf_far_latency on the ELF pages whose LZ4_compress_default blocks hold the
+// most sequences
+TOP_TEST(perf_far_latency_dense) {
+  CorpusOptions options;
+  options.elf_pages = bench.args.num("elf_pages", 1024);
+  options.python_pages = 0;
+  options.zero_pages = options.random_pages = options.repeat_pages = 0;
+  std::vector<Page> corpus;
+  try {
+    corpus = build_corpus(options);
+  } catch (const std::exception& error) {
+    tb_fail("%s", error.what());
+  }
+  struct Dense {
+    const Page* page;
+    unsigned sequences;
+    size_t length;
+  };
+  std::vector<Dense> ranked;
+  std::set<std::array<uint8_t, 4096>> seen;
+  for (auto& page : corpus) {
+    if (!seen.insert(page.bytes).second) continue;
+    auto block = lz4_block(page.bytes);
+    if (block.empty() || block.size() > kStreamMax) continue;
+    ranked.push_back(Dense{&page, lz4_sequences(block), block.size()});
+  }
+  std::sort(ranked.begin(), ranked.end(), [](const Dense& a, const Dense& b) {
+    return a.sequences != b.sequences ? a.sequences > b.sequences : a.page->source < b.page->source;
+  });
+  const unsigned count = unsigned(bench.args.num("pages", 16));
+  TB_CHECK(ranked.size() >= count, "only %zu compressible ELF pages", ranked.size());
+  unsigned typical = ranked[ranked.size() / 2].sequences;
+  ranked.resize(count);
+  std::string counts;
+  for (auto& dense : ranked) counts += " " + std::to_string(dense.sequences) + "/" + std::to_string(dense.length);
+  tb_note("perf_far_latency_dense: %zu ELF pages, median %u sequences, the %u with the most (sequences/stream "
+          "bytes):%s",
+          corpus.size(), typical, count, counts.c_str());
+
+  // Every page twice: one copy is served once to warm its entry, the other stays cold
+  const unsigned near_pages = 2 * count + 8;
+  bench.model.layout.frame_count = near_pages;
+  bench.clear_table();
+  preload_near_range(bench, 0, near_pages);
+  std::vector<uint64_t> warm_pages, cold_pages;
+  for (unsigned i = 0; i < count; i++) {
+    auto bytes = std::make_shared<PageBytes>(ranked[i].page->bytes);
+    bench.preload_far(256 + i, bytes);
+    warm_pages.push_back(256 + i);
+    bench.preload_far(512 + i, bytes);
+    cold_pages.push_back(512 + i);
+  }
+  for (MemModel* memory : {&bench.near, &bench.far}) {
+    memory->config.latency_min = memory->config.latency_max = 60;
+    memory->config.ready_percent = 100;
+  }
+  bench.start();
+  bench.host.config.valid_percent = 100;
+  bench.host.config.rready_percent = 100;
+  bench.host.config.bready_percent = 100;
+
+  struct Marks {
+    uint64_t fill = 0, far_ar = 0, far_first = 0, far_last = 0, line = 0;
+  } marks;
+  bench.near.on_last_r = [&](uint8_t id, uint64_t, unsigned) {
+    if ((id >> 6) == 0) marks.fill = tb_cycle();
+  };
+  bench.near.on_aw = [&](uint8_t id, uint64_t addr, unsigned len) {
+    if ((id >> 6) == kSourceMigrate && addr % 4096 + 64 * (len + 1) == 4096) marks.line = tb_cycle();
+  };
+  bench.far.on_ar = [&](uint8_t, uint64_t, unsigned) {
+    if (!marks.far_ar) marks.far_ar = tb_cycle();
+  };
+  bench.far.on_first_r = [&](uint8_t, uint64_t, uint64_t) {
+    if (!marks.far_first) marks.far_first = tb_cycle();
+  };
+  bench.far.on_last_r = [&](uint8_t, uint64_t, unsigned) { marks.far_last = tb_cycle(); };
+
+  constexpr unsigned kStages = 6;
+  static const char* const stage_names[kStages] = {"AR to fill", "fill to far AR", "far AR to first beat",
+                                                    "first beat to line 63", "last beat to line 63", "line 63 to R"};
+  struct Split {
+    std::vector<uint64_t> totals;
+    std::vector<uint64_t> stage[kStages];
+    uint64_t worst = 0, worst_page = 0;
+    uint64_t worst_stage[kStages] = {};
+  } hit, miss;
+  auto measure = [&](uint64_t page, Split& split) {
+    auto read = line_read(uint8_t(page), page, 63, 1);
+    marks = Marks{};
+    bench.host.push(read);
+    bench.drain();
+    TB_CHECK(read->rresp[0] == kOkay && !read->rpoison[0], "read of page %llu answered %u", (unsigned long long)page,
+             read->rresp[0]);
+    uint64_t total = read->first_cycle - read->accept_cycle;
+    split.totals.push_back(total);
+    uint64_t fill = std::max(marks.fill, read->accept_cycle);
+    uint64_t values[kStages] = {fill - read->accept_cycle,        marks.far_ar - fill,
+                                marks.far_first - marks.far_ar,   marks.line - marks.far_first,
+                                marks.line - marks.far_last,      read->first_cycle - marks.line};
+    bool complete = marks.far_ar && marks.far_first && marks.line;
+    for (unsigned i = 0; complete && i < kStages; i++) split.stage[i].push_back(values[i]);
+    if (total >= split.worst) {
+      split.worst = total;
+      split.worst_page = page;
+      for (unsigned i = 0; i < kStages; i++) split.worst_stage[i] = complete ? values[i] : 0;
+    }
+  };
+  auto print = [&](const char* what, const Split& split) {
+    std::string text;
+    for (unsigned i = 0; i < kStages; i++) {
+      char part[96];
+      std::snprintf(part, sizeof part, "%s%s %llu/%llu/%llu", i ? ", " : "", stage_names[i],
+                    (unsigned long long)median(split.stage[i]), (unsigned long long)largest(split.stage[i]),
+                    (unsigned long long)split.worst_stage[i]);
+      text += part;
+    }
+    tb_note("perf_far_latency_dense: %s: AR to first beat of line 63 max %llu (page %llu) median %llu (target %llu)",
+            what, (unsigned long long)split.worst, (unsigned long long)split.worst_page,
+            (unsigned long long)median(split.totals), (unsigned long long)kFarLatencyTarget);
+    tb_note("perf_far_latency_dense: %s, median/max/in the slowest read: %s", what, text.c_str());
+  };
+
+  // Serve jobs warm the entries, then every frame is released and the pages are promoted
+  for (uint64_t page : warm_pages) {
+    bench.host.push(line_read(1, page, 0, 1));
+    bench.drain();
+  }
+  for (uint64_t page = 0; page < near_pages; page++) {
+    bench.command(MTC_OP_RELEASE, page);
+    bench.model.release(page, bench.cycle);
+  }
+  bench.run_until([&] { return bench.apb_read(MTC_FREE_FRAMES) == near_pages; }, 20000, "released frames to return");
+  for (uint64_t page : warm_pages) measure(page, hit);
+  for (uint64_t page : cold_pages) measure(page, miss);
+  bench.near.on_last_r = nullptr;
+  bench.near.on_aw = nullptr;
+  bench.far.on_ar = nullptr;
+  bench.far.on_first_r = nullptr;
+  bench.far.on_last_r = nullptr;
+
+  print("promotion, metadata hit", hit);
+  print("promotion, metadata miss", miss);
+  auto counters = bench.read_counters();
+  tb_note("perf_far_latency_dense: SERVE %u PROMOTION %u", counters[MTC_CNT_SERVE], counters[MTC_CNT_PROMOTION]);
+  TB_CHECK(counters[MTC_CNT_SERVE] >= count, "the warm-up reads were not served (SERVE %u)", counters[MTC_CNT_SERVE]);
+  TB_CHECK(counters[MTC_CNT_PROMOTION] == 2 * count, "PROMOTION %u, expected %u", counters[MTC_CNT_PROMOTION],
+           2 * count);
+  TB_CHECK(miss.worst <= kFarLatencyTarget, "last line took %llu cycles with a metadata miss (page %llu)",
+           (unsigned long long)miss.worst, (unsigned long long)miss.worst_page);
+  TB_CHECK(hit.worst <= kFarLatencyTarget, "last line took %llu cycles with a metadata hit (page %llu)",
+           (unsigned long long)hit.worst, (unsigned long long)hit.worst_page);
   bench.audit();
 }

@@ -11,28 +11,6 @@ namespace {
 constexpr unsigned kSmallHead = 250;   // about 270 stored bytes, class 1
 constexpr unsigned kMediumHead = 700;  // about 720 stored bytes, class 2
 
-std::vector<std::shared_ptr<PageBytes>> compressible_corpus(unsigned count, unsigned skip = 0) {
-  std::vector<std::shared_ptr<PageBytes>> pages;
-  unsigned seen = 0;
-  for (auto& page : corpus_pages()) {
-    if (page.kind != PageClass::Elf && page.kind != PageClass::Python) continue;
-    auto bytes = std::make_shared<PageBytes>(page.bytes);
-    int length = lz4_length(*bytes);
-    if (length <= 0 || length > int(kStreamMax)) continue;
-    if (seen++ < skip) continue;
-    pages.push_back(bytes);
-    if (pages.size() == count) break;
-  }
-  TB_CHECK(pages.size() == count, "corpus has only %zu compressible pages past the first %u", pages.size(), skip);
-  return pages;
-}
-
-TableView flushed_table(Bench& bench) {
-  uint32_t status = bench.command(MTC_OP_FLUSH);
-  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "FLUSH ended with an error (CMD_STATUS %#x)", status);
-  return read_table(bench);
-}
-
 // Disabled block, jobs finished, prefetches drained into the rings
 RingReport save_and_audit(Bench& bench, const char* name) {
   TableView table = flushed_table(bench);
@@ -48,14 +26,6 @@ RingReport save_and_audit(Bench& bench, const char* name) {
               std::to_string(report.ring_entries[c]) + " lost " + std::to_string(report.lost[c]) + ",";
   tb_note("%s: allocator after SAVE:%s", name, text.c_str());
   return report;
-}
-
-void expect_no_errors(Bench& bench, const char* name) {
-  auto log = bench.pop_log();
-  for (auto& entry : log)
-    tb_note("%s: log code %u source %u page %#llx syndrome %#x", name, entry.code, entry.source,
-            (unsigned long long)entry.page, entry.syndrome);
-  TB_CHECK(log.empty(), "%s: %zu errors logged in a run that injects none", name, log.size());
 }
 
 unsigned free_frames(Bench& bench) { return bench.apb_read(MTC_FREE_FRAMES) & MTC_FREE_FRAMES_MASK; }
@@ -223,7 +193,7 @@ TOP_TEST(empty_ring_storm) {
   auto counters = bench.read_counters();
   TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0 && counters[MTC_CNT_ALLOC_FAULT] == 0,
            "JOB_TIMEOUT %u ALLOC_FAULT %u", counters[MTC_CNT_JOB_TIMEOUT], counters[MTC_CNT_ALLOC_FAULT]);
-  expect_no_errors(bench, "empty_ring_storm");
+  expect_clean_log(bench, "empty_ring_storm");
   bench.audit();
   for (uint64_t page : all) bench.host.push(line_read(uint8_t(page), page, 0, 64));
   bench.drain(200000);
@@ -444,7 +414,7 @@ TOP_TEST(race_sweep_demand) {
            counters[MTC_CNT_SERVE], counters[MTC_CNT_DEMOTION]);
   TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0 && counters[MTC_CNT_ALLOC_FAULT] == 0,
            "JOB_TIMEOUT %u ALLOC_FAULT %u", counters[MTC_CNT_JOB_TIMEOUT], counters[MTC_CNT_ALLOC_FAULT]);
-  expect_no_errors(bench, "race_sweep_demand");
+  expect_clean_log(bench, "race_sweep_demand");
   for (uint64_t page : far_pages) bench.host.push(line_read(uint8_t(page), page, 0, 64));
   bench.drain(200000);
   bench.audit();
@@ -530,7 +500,7 @@ TOP_TEST(race_write_commit) {
   TB_CHECK(counters[MTC_CNT_DEMOTION] > 0, "no demotion committed");
   TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0 && counters[MTC_CNT_ALLOC_FAULT] == 0,
            "JOB_TIMEOUT %u ALLOC_FAULT %u", counters[MTC_CNT_JOB_TIMEOUT], counters[MTC_CNT_ALLOC_FAULT]);
-  expect_no_errors(bench, "race_write_commit");
+  expect_clean_log(bench, "race_write_commit");
 
   // The audit decodes every FAR stream with liblz4, so a commit that lost a write shows there too
   bench.audit();
