@@ -94,6 +94,28 @@ void sweep_demoting(Bench& bench, uint32_t low_watermark) {
   bench.apb_write(MTC_BW_BURST, 0x10000);
 }
 
+void fixed_latency(MemModel& memory, unsigned cycles) {
+  memory.config.latency_min = memory.config.latency_max = cycles;
+  memory.config.ready_percent = 100;
+}
+
+void full_speed_host(Bench& bench) {
+  bench.host.config.valid_percent = 100;
+  bench.host.config.rready_percent = 100;
+  bench.host.config.bready_percent = 100;
+}
+
+void random_traffic(Bench& bench, const std::vector<uint64_t>& pages, const TrafficOptions& options, unsigned count) {
+  for (unsigned i = 0; i < count; i++) {
+    bench.host.push(random_txn(bench.rng, pages[bench.rng.below(unsigned(pages.size()))], options));
+    if (i % 50 == 49) {
+      bench.drain(400000);
+      bench.run(bench.rng.below(3000));
+    }
+  }
+  bench.drain(400000);
+}
+
 uint64_t median(std::vector<uint64_t> values) {
   std::sort(values.begin(), values.end());
   return values.empty() ? 0 : values[values.size() / 2];

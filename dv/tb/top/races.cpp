@@ -249,6 +249,23 @@ TableView flushed_table(Bench& bench) {
   return read_table(bench);
 }
 
+void save_and_audit(Bench& bench, const char* name) {
+  TableView table = flushed_table(bench);
+  bench.enable(false);
+  bench.run(3000);
+  uint32_t status = bench.command(MTC_OP_SAVE);
+  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "SAVE ended with an error (CMD_STATUS %#x)", status);
+  RingReport report = audit_allocator(bench, table);
+  std::string text;
+  for (unsigned c = 0; c < 8; c++)
+    if (slot_count(bench.model.layout, c))
+      text += " class " + std::to_string(c) + ": bump " + std::to_string(report.bump[c]) + " ring " +
+              std::to_string(report.ring_entries[c]) + " lost " + std::to_string(report.lost[c]) + ",";
+  tb_note("%s: allocator after SAVE:%s", name, text.c_str());
+  for (unsigned c = 0; c < 8; c++)
+    TB_CHECK(report.lost[c] == 0, "%s: %u slots of class %u are neither owned nor free", name, report.lost[c], c);
+}
+
 void expect_clean_log(Bench& bench, const char* name) {
   auto log = bench.pop_log();
   for (auto& entry : log)

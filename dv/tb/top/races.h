@@ -72,6 +72,9 @@ std::vector<std::shared_ptr<PageBytes>> compressible_corpus(unsigned count, unsi
 // Flushes the metadata cache and reads the table
 TableView flushed_table(Bench& bench);
 
+// Flush, disable, SAVE once the jobs and prefetches have drained, then no slot may be lost
+void save_and_audit(Bench& bench, const char* name);
+
 // Pops the error log and fails on any entry
 void expect_clean_log(Bench& bench, const char* name);
 

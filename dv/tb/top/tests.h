@@ -36,5 +36,10 @@ std::vector<Page>& corpus_pages();
 std::shared_ptr<PageBytes> corpus_page(PageClass kind, unsigned index);
 void print_stats(Bench& bench, const char* name);
 void sweep_demoting(Bench& bench, uint32_t low_watermark);
+void fixed_latency(MemModel& memory, unsigned cycles);
+void full_speed_host(Bench& bench);
+
+// Pushes count random transactions, draining and idling a while after every 50 of them
+void random_traffic(Bench& bench, const std::vector<uint64_t>& pages, const TrafficOptions& options, unsigned count);
 uint64_t median(std::vector<uint64_t> values);
 uint64_t largest(const std::vector<uint64_t>& values);

@@ -285,13 +285,6 @@ TOP_TEST(alloc_prefetch_churn) {
   tb_note("alloc_prefetch_churn: %u zero fills and %u releases over %u rounds", fills, releases, rounds);
   expect_log_codes(bench, "alloc_prefetch_churn", {});
   bench.audit();
-  TableView table = flushed_table(bench);
-  bench.enable(false);
-  bench.run(3000);
-  uint32_t status = bench.command(MTC_OP_SAVE);
-  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "SAVE ended with an error (CMD_STATUS %#x)", status);
-  RingReport report = audit_allocator(bench, table);
-  for (unsigned c = 0; c < 8; c++)
-    TB_CHECK(report.lost[c] == 0, "%u slots of class %u are neither owned nor free", report.lost[c], c);
+  save_and_audit(bench, "alloc_prefetch_churn");
   print_stats(bench, "alloc_prefetch_churn");
 }

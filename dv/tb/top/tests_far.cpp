@@ -419,9 +419,7 @@ TOP_TEST(bg_promote_under_writes) {
   bench.near.config.latency_min = bench.near.config.latency_max = 16;
   bench.near.config.ready_percent = 100;
   bench.start();
-  bench.host.config.valid_percent = 100;
-  bench.host.config.bready_percent = 100;
-  bench.host.config.rready_percent = 100;
+  full_speed_host(bench);
 
   // Background streams from their first far AR to the AW of their last frame line
   struct Stream {

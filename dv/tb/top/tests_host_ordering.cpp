@@ -12,9 +12,7 @@ TOP_TEST(hazard_release_delays) {
   bench.near.config.latency_min = bench.near.config.latency_max = unsigned(bench.args.num("near_latency", 40));
   bench.near.config.ready_percent = 100;
   bench.start();
-  bench.host.config.valid_percent = 100;
-  bench.host.config.rready_percent = 100;
-  bench.host.config.bready_percent = 100;
+  full_speed_host(bench);
 
   // Warm the metadata so that both lookups hit
   for (unsigned page = 0; page < pages; page++) bench.host.push(line_read(uint8_t(page & 15), page, 63, 1));

@@ -425,9 +425,7 @@ TOP_TEST(flags_same_set) {
   bench.near.config.latency_max = 14;
   bench.near.config.ready_percent = 100;
   bench.start();
-  bench.host.config.valid_percent = 100;
-  bench.host.config.rready_percent = 100;
-  bench.host.config.bready_percent = 100;
+  full_speed_host(bench);
 
   auto check_table = [&](const char* when) {
     uint32_t status = bench.command(MTC_OP_FLUSH);
@@ -546,9 +544,7 @@ TOP_TEST(init_after_traffic) {
   l.frame_count = 1024;
   bench.clear_table();
   bench.start();
-  bench.host.config.valid_percent = 100;
-  bench.host.config.rready_percent = 100;
-  bench.host.config.bready_percent = 100;
+  full_speed_host(bench);
 
   // Zero fills in two ways of sets 0 to 127, and clean ZERO entries in a third
   const uint64_t span = bench.args.num("span", 128);

@@ -15,17 +15,6 @@ namespace {
 constexpr unsigned kSourceMigrate = 3;
 constexpr uint64_t kFarLatencyTarget = 420;
 
-void fixed_latency(MemModel& memory, unsigned cycles) {
-  memory.config.latency_min = memory.config.latency_max = cycles;
-  memory.config.ready_percent = 100;
-}
-
-void full_speed_host(Bench& bench) {
-  bench.host.config.valid_percent = 100;
-  bench.host.config.rready_percent = 100;
-  bench.host.config.bready_percent = 100;
-}
-
 // Single-line reads over the pages, lines per cycle from the first AR to the last beat
 double measure_reads(Bench& bench, const std::vector<uint64_t>& pages, unsigned count) {
   std::vector<HostTxnPtr> reads;
@@ -80,6 +69,44 @@ std::vector<uint8_t> lz4_block(const PageBytes& page) {
   out.resize(length > 0 ? size_t(length) : 0);
   return out;
 }
+
+// Port timestamps of one far read: metadata fill, far AR, first and last far beat, and the frame write of line 63
+struct FarMarks {
+  uint64_t fill = 0, far_ar = 0, far_first = 0, far_last = 0, line = 0;
+
+  void clear() { fill = far_ar = far_first = far_last = line = 0; }
+
+  // With whole_bursts a frame write burst counts when it ends at line 63, otherwise when it starts there
+  void attach(Bench& bench, bool whole_bursts) {
+    bench.near.on_last_r = [this](uint8_t id, uint64_t, unsigned) {
+      if ((id >> 6) == 0) fill = tb_cycle();
+    };
+    bench.near.on_aw = [this, whole_bursts](uint8_t id, uint64_t addr, unsigned len) {
+      uint64_t end = addr % 4096 + 64 * (whole_bursts ? len + 1 : 1);
+      if ((id >> 6) == kSourceMigrate && end == 4096) line = tb_cycle();
+    };
+    bench.far.on_ar = [this](uint8_t, uint64_t, unsigned) {
+      if (!far_ar) far_ar = tb_cycle();
+    };
+    bench.far.on_first_r = [this](uint8_t, uint64_t, uint64_t) {
+      if (!far_first) far_first = tb_cycle();
+    };
+    bench.far.on_last_r = [this](uint8_t, uint64_t, unsigned) { far_last = tb_cycle(); };
+  }
+
+  static void detach(Bench& bench) {
+    bench.near.on_last_r = nullptr;
+    bench.near.on_aw = nullptr;
+    bench.far.on_ar = nullptr;
+    bench.far.on_first_r = nullptr;
+    bench.far.on_last_r = nullptr;
+  }
+};
+
+// Stages of a far read in order, each measured from the mark before it
+constexpr unsigned kStages = 6;
+const char* const stage_names[kStages] = {"AR to fill", "fill to far AR", "far AR to first beat",
+                                          "first beat to line 63", "last beat to line 63", "line 63 to R"};
 
 }  // namespace
 
@@ -181,31 +208,9 @@ TOP_TEST(perf_far_latency) {
   bench.start();
   full_speed_host(bench);
 
-  // Port timestamps of one read: metadata fill, far AR, first and last far
-  // beat, and the frame write of line 63
-  struct Marks {
-    uint64_t fill = 0, far_ar = 0, far_first = 0, far_last = 0, line = 0;
-  } marks;
-  bench.near.on_last_r = [&](uint8_t id, uint64_t, unsigned) {
-    if ((id >> 6) == 0) marks.fill = tb_cycle();
-  };
-  bench.near.on_aw = [&](uint8_t id, uint64_t addr, unsigned) {
-    if ((id >> 6) == 3 && addr % 4096 == 4096 - 64) marks.line = tb_cycle();
-  };
-  bench.far.on_ar = [&](uint8_t, uint64_t, unsigned) {
-    if (!marks.far_ar) marks.far_ar = tb_cycle();
-  };
-  bench.far.on_first_r = [&](uint8_t, uint64_t, uint64_t) {
-    if (!marks.far_first) marks.far_first = tb_cycle();
-  };
-  bench.far.on_last_r = [&](uint8_t, uint64_t, unsigned) { marks.far_last = tb_cycle(); };
+  FarMarks marks;
+  marks.attach(bench, false);
 
-  // Stages in order: AR to fill, fill to far AR, far AR to first beat, first
-  // beat to line 63 written, last beat to line 63 written, line 63 to R
-  constexpr unsigned kStages = 6;
-  static const char* const stage_names[kStages] = {"AR to fill", "fill to far AR", "far AR to first beat",
-                                                    "first beat to line 63", "last beat to line 63",
-                                                    "line 63 to R"};
   struct Split {
     std::vector<uint64_t> stage[kStages];
     uint64_t worst = 0;
@@ -215,7 +220,7 @@ TOP_TEST(perf_far_latency) {
   Split* split = nullptr;
   auto measure = [&](uint64_t page) {
     auto read = line_read(uint8_t(page), page, 63, 1);
-    marks = Marks{};
+    marks.clear();
     bench.host.push(read);
     bench.drain();
     uint64_t total = read->first_cycle - read->accept_cycle;
@@ -280,11 +285,7 @@ TOP_TEST(perf_far_latency) {
   split = &split_miss;
   for (auto& [page, kind] : cold_pages) promote_miss.add(kind, measure(page));
   split = nullptr;
-  bench.near.on_last_r = nullptr;
-  bench.near.on_aw = nullptr;
-  bench.far.on_ar = nullptr;
-  bench.far.on_first_r = nullptr;
-  bench.far.on_last_r = nullptr;
+  FarMarks::detach(bench);
 
   serve_hit.print("serve job, metadata hit");
   promote_hit.print("promotion, metadata hit");
@@ -353,35 +354,14 @@ TOP_TEST(perf_far_latency_dense) {
     bench.preload_far(512 + i, bytes);
     cold_pages.push_back(512 + i);
   }
-  for (MemModel* memory : {&bench.near, &bench.far}) {
-    memory->config.latency_min = memory->config.latency_max = 60;
-    memory->config.ready_percent = 100;
-  }
+  fixed_latency(bench.near, 60);
+  fixed_latency(bench.far, 60);
   bench.start();
-  bench.host.config.valid_percent = 100;
-  bench.host.config.rready_percent = 100;
-  bench.host.config.bready_percent = 100;
+  full_speed_host(bench);
 
-  struct Marks {
-    uint64_t fill = 0, far_ar = 0, far_first = 0, far_last = 0, line = 0;
-  } marks;
-  bench.near.on_last_r = [&](uint8_t id, uint64_t, unsigned) {
-    if ((id >> 6) == 0) marks.fill = tb_cycle();
-  };
-  bench.near.on_aw = [&](uint8_t id, uint64_t addr, unsigned len) {
-    if ((id >> 6) == kSourceMigrate && addr % 4096 + 64 * (len + 1) == 4096) marks.line = tb_cycle();
-  };
-  bench.far.on_ar = [&](uint8_t, uint64_t, unsigned) {
-    if (!marks.far_ar) marks.far_ar = tb_cycle();
-  };
-  bench.far.on_first_r = [&](uint8_t, uint64_t, uint64_t) {
-    if (!marks.far_first) marks.far_first = tb_cycle();
-  };
-  bench.far.on_last_r = [&](uint8_t, uint64_t, unsigned) { marks.far_last = tb_cycle(); };
+  FarMarks marks;
+  marks.attach(bench, true);
 
-  constexpr unsigned kStages = 6;
-  static const char* const stage_names[kStages] = {"AR to fill", "fill to far AR", "far AR to first beat",
-                                                    "first beat to line 63", "last beat to line 63", "line 63 to R"};
   struct Split {
     std::vector<uint64_t> totals;
     std::vector<uint64_t> stage[kStages];
@@ -390,7 +370,7 @@ TOP_TEST(perf_far_latency_dense) {
   } hit, miss;
   auto measure = [&](uint64_t page, Split& split) {
     auto read = line_read(uint8_t(page), page, 63, 1);
-    marks = Marks{};
+    marks.clear();
     bench.host.push(read);
     bench.drain();
     TB_CHECK(read->rresp[0] == kOkay && !read->rpoison[0], "read of page %llu answered %u", (unsigned long long)page,
@@ -436,11 +416,7 @@ TOP_TEST(perf_far_latency_dense) {
   bench.run_until([&] { return bench.apb_read(MTC_FREE_FRAMES) == near_pages; }, 20000, "released frames to return");
   for (uint64_t page : warm_pages) measure(page, hit);
   for (uint64_t page : cold_pages) measure(page, miss);
-  bench.near.on_last_r = nullptr;
-  bench.near.on_aw = nullptr;
-  bench.far.on_ar = nullptr;
-  bench.far.on_first_r = nullptr;
-  bench.far.on_last_r = nullptr;
+  FarMarks::detach(bench);
 
   print("promotion, metadata hit", hit);
   print("promotion, metadata miss", miss);

@@ -11,23 +11,6 @@ namespace {
 constexpr unsigned kSmallHead = 250;   // about 270 stored bytes, class 1
 constexpr unsigned kMediumHead = 700;  // about 720 stored bytes, class 2
 
-// Disabled block, jobs finished, prefetches drained into the rings
-RingReport save_and_audit(Bench& bench, const char* name) {
-  TableView table = flushed_table(bench);
-  bench.enable(false);
-  bench.run(3000);
-  uint32_t status = bench.command(MTC_OP_SAVE);
-  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "SAVE ended with an error (CMD_STATUS %#x)", status);
-  RingReport report = audit_allocator(bench, table);
-  std::string text;
-  for (unsigned c = 0; c < 8; c++)
-    if (slot_count(bench.model.layout, c))
-      text += " class " + std::to_string(c) + ": bump " + std::to_string(report.bump[c]) + " ring " +
-              std::to_string(report.ring_entries[c]) + " lost " + std::to_string(report.lost[c]) + ",";
-  tb_note("%s: allocator after SAVE:%s", name, text.c_str());
-  return report;
-}
-
 unsigned free_frames(Bench& bench) { return bench.apb_read(MTC_FREE_FRAMES) & MTC_FREE_FRAMES_MASK; }
 
 void expect_free_frames(Bench& bench, const TableView& table, const char* name) {
@@ -35,6 +18,16 @@ void expect_free_frames(Bench& bench, const TableView& table, const char* name) 
   unsigned seen = free_frames(bench);
   TB_CHECK(seen == expected, "%s: FREE_FRAMES %u, but %llu frames less %zu held by pages leaves %u", name, seen,
            (unsigned long long)bench.model.layout.frame_count, table.slot_owner[0].size(), expected);
+}
+
+// Every page read back between two audits, then the free frame count and the allocator after SAVE
+void read_back_and_audit(Bench& bench, const std::vector<uint64_t>& pages, const char* name) {
+  bench.audit();
+  for (uint64_t page : pages) bench.host.push(line_read(uint8_t(page), page, 0, 64));
+  bench.drain(200000);
+  bench.audit();
+  expect_free_frames(bench, read_table(bench), name);
+  save_and_audit(bench, name);
 }
 
 }  // namespace
@@ -194,14 +187,7 @@ TOP_TEST(empty_ring_storm) {
   TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0 && counters[MTC_CNT_ALLOC_FAULT] == 0,
            "JOB_TIMEOUT %u ALLOC_FAULT %u", counters[MTC_CNT_JOB_TIMEOUT], counters[MTC_CNT_ALLOC_FAULT]);
   expect_clean_log(bench, "empty_ring_storm");
-  bench.audit();
-  for (uint64_t page : all) bench.host.push(line_read(uint8_t(page), page, 0, 64));
-  bench.drain(200000);
-  bench.audit();
-  expect_free_frames(bench, read_table(bench), "empty_ring_storm");
-  RingReport report = save_and_audit(bench, "empty_ring_storm");
-  for (unsigned c = 0; c < 8; c++)
-    TB_CHECK(report.lost[c] == 0, "%u slots of class %u are neither owned nor free", report.lost[c], c);
+  read_back_and_audit(bench, all, "empty_ring_storm");
   print_stats(bench, "empty_ring_storm");
 }
 
@@ -349,15 +335,7 @@ TOP_TEST(alloc_ring_faults) {
   TB_CHECK(counters[MTC_CNT_DEMOTION] > 0, "no demotion drew a slot from the repaired rings");
   TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0, "JOB_TIMEOUT %u", counters[MTC_CNT_JOB_TIMEOUT]);
 
-  bench.audit();
-  for (uint64_t page : pages) bench.host.push(line_read(uint8_t(page), page, 0, 64));
-  bench.drain(200000);
-  bench.audit();
-  TableView table = read_table(bench);
-  expect_free_frames(bench, table, "alloc_ring_faults");
-  RingReport report = save_and_audit(bench, "alloc_ring_faults");
-  for (unsigned c = 0; c < 8; c++)
-    TB_CHECK(report.lost[c] == 0, "%u slots of class %u are neither owned nor free", report.lost[c], c);
+  read_back_and_audit(bench, pages, "alloc_ring_faults");
   print_stats(bench, "alloc_ring_faults");
 }
 
@@ -423,9 +401,7 @@ TOP_TEST(race_sweep_demand) {
     TB_CHECK(table.entries.at(page).state == kNear, "page %llu is %s after the run", (unsigned long long)page,
              state_name(table.entries.at(page).state));
   expect_free_frames(bench, table, "race_sweep_demand");
-  RingReport report = save_and_audit(bench, "race_sweep_demand");
-  for (unsigned c = 0; c < 8; c++)
-    TB_CHECK(report.lost[c] == 0, "%u slots of class %u are neither owned nor free", report.lost[c], c);
+  save_and_audit(bench, "race_sweep_demand");
   print_stats(bench, "race_sweep_demand");
 }
 
@@ -503,15 +479,7 @@ TOP_TEST(race_write_commit) {
   expect_clean_log(bench, "race_write_commit");
 
   // The audit decodes every FAR stream with liblz4, so a commit that lost a write shows there too
-  bench.audit();
-  for (uint64_t page : pages) bench.host.push(line_read(uint8_t(page), page, 0, 64));
-  bench.drain(200000);
-  bench.audit();
-  TableView table = read_table(bench);
-  expect_free_frames(bench, table, "race_write_commit");
-  RingReport report = save_and_audit(bench, "race_write_commit");
-  for (unsigned c = 0; c < 8; c++)
-    TB_CHECK(report.lost[c] == 0, "%u slots of class %u are neither owned nor free", report.lost[c], c);
+  read_back_and_audit(bench, pages, "race_write_commit");
   print_stats(bench, "race_write_commit");
 }
 

@@ -11,9 +11,7 @@ TOP_TEST(page_count_change) {
   preload_near_range(bench, 0, 4);
   preload_near_range(bench, 120, 4);
   bench.start();
-  bench.host.config.valid_percent = 100;
-  bench.host.config.rready_percent = 100;
-  bench.host.config.bready_percent = 100;
+  full_speed_host(bench);
 
   for (uint64_t limit : {uint64_t(122), uint64_t(256), uint64_t(121), uint64_t(256)}) {
     bench.enable(false);
@@ -77,14 +75,7 @@ TOP_TEST(layout_high_addresses) {
   TrafficOptions options;
   options.write_percent = 40;
   const unsigned count = unsigned(bench.args.num("count", 600));
-  for (unsigned i = 0; i < count; i++) {
-    bench.host.push(random_txn(bench.rng, pages[bench.rng.below(unsigned(pages.size()))], options));
-    if (i % 50 == 49) {
-      bench.drain(400000);
-      bench.run(bench.rng.below(3000));
-    }
-  }
-  bench.drain(400000);
+  random_traffic(bench, pages, options, count);
   quiesce(bench, 20000);
   auto counters = bench.read_counters();
   tb_note("layout_high_addresses: DEMOTION %u PROMOTION %u ZERO_PAGE %u INCOMPRESSIBLE %u ABORT %u EMPTY_RING %u, "
@@ -97,17 +88,6 @@ TOP_TEST(layout_high_addresses) {
            counters[MTC_CNT_DEMOTION], counters[MTC_CNT_PROMOTION]);
   expect_log_codes(bench, "layout_high_addresses", {});
   bench.audit();
-
-  // Allocator areas against the table
-  uint32_t status = bench.command(MTC_OP_FLUSH);
-  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "FLUSH ended with an error (CMD_STATUS %#x)", status);
-  TableView table = read_table(bench);
-  bench.enable(false);
-  bench.run(3000);
-  status = bench.command(MTC_OP_SAVE);
-  TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "SAVE ended with an error (CMD_STATUS %#x)", status);
-  RingReport report = audit_allocator(bench, table);
-  for (unsigned c = 0; c < 8; c++)
-    TB_CHECK(report.lost[c] == 0, "%u slots of class %u are neither owned nor free", report.lost[c], c);
+  save_and_audit(bench, "layout_high_addresses");
   print_stats(bench, "layout_high_addresses");
 }

@@ -68,14 +68,7 @@ TOP_TEST(migrate_random) {
   options.write_percent = 40;
   options.ids = 16;
   unsigned count = unsigned(bench.args.num("count", 1200));
-  for (unsigned i = 0; i < count; i++) {
-    bench.host.push(random_txn(bench.rng, pages[bench.rng.below(unsigned(pages.size()))], options));
-    if (i % 50 == 49) {
-      bench.drain(400000);
-      bench.run(bench.rng.below(3000));
-    }
-  }
-  bench.drain(400000);
+  random_traffic(bench, pages, options, count);
 
   // Quiesce before the audit, so no job is halfway
   bench.enable(true, false);

@@ -13,6 +13,20 @@ void wait_done(Bench& bench, const HostTxnPtr& txn, uint64_t limit) {
   while (!txn->done && bench.cycle - start < limit) bench.run(10);
 }
 
+// FAR pages from 64 on, behind a far tier that answers every burst after far_latency cycles
+void start_slow_far(Bench& bench, unsigned far_pages, unsigned far_latency) {
+  Layout& l = bench.model.layout;
+  l.page_count = 256;
+  l.frame_count = 32;
+  bench.clear_table();
+  preload_near_range(bench, 0, 4);
+  auto contents = far_contents(far_pages);
+  for (unsigned i = 0; i < far_pages; i++) bench.preload_far(64 + i, contents[i]);
+  bench.far.config.latency_min = bench.far.config.latency_max = far_latency;
+  bench.far.config.ready_percent = 100;
+  bench.start();
+}
+
 }  // namespace
 
 // JOB_TIMEOUT swept across the time a second and third read wait for the decoder, so the watchdog fires
@@ -31,14 +45,10 @@ TOP_TEST(withdraw_watchdog) {
   preload_near_range(bench, 0, 4);
   auto contents = far_contents(3 * rounds);
   for (unsigned i = 0; i < 3 * rounds; i++) bench.preload_far(64 + i, contents[i], i % 4 == 3);
-  for (MemModel* memory : {&bench.near, &bench.far}) {
-    memory->config.latency_min = memory->config.latency_max = 60;
-    memory->config.ready_percent = 100;
-  }
+  fixed_latency(bench.near, 60);
+  fixed_latency(bench.far, 60);
   bench.start();
-  bench.host.config.valid_percent = 100;
-  bench.host.config.rready_percent = 100;
-  bench.host.config.bready_percent = 100;
+  full_speed_host(bench);
 
   unsigned timeouts = 0, retired = 0, partial = 0, full = 0, clean = 0, late_writes = 0;
   uint64_t slowest = 0;
@@ -132,18 +142,9 @@ TOP_TEST(withdraw_watchdog) {
 // before its decode starts, or with +far_latency=60 in the middle of its decode. The read must end, and the frame
 // the job took must come back, because every write to it answers.
 TOP_TEST(timeout_before_decode) {
-  Layout& l = bench.model.layout;
-  l.page_count = 256;
-  l.frame_count = 32;
-  bench.clear_table();
-  preload_near_range(bench, 0, 4);
-  auto contents = far_contents(4);
-  for (unsigned i = 0; i < 4; i++) bench.preload_far(64 + i, contents[i]);
   const unsigned far_latency = unsigned(bench.args.num("far_latency", 800));
   const uint32_t timeout = uint32_t(bench.args.num("timeout", 300));
-  bench.far.config.latency_min = bench.far.config.latency_max = far_latency;
-  bench.far.config.ready_percent = 100;
-  bench.start();
+  start_slow_far(bench, 4, far_latency);
   bench.host.config.rready_percent = 100;
   bench.apb_write(MTC_JOB_TIMEOUT, timeout);
 
@@ -202,18 +203,9 @@ TOP_TEST(timeout_before_decode) {
 // A host write to a FAR page whose promotion times out. The page stays FAR, and the write must end rather
 // than replay into a new promotion that times out the same way.
 TOP_TEST(timeout_write_far) {
-  Layout& l = bench.model.layout;
-  l.page_count = 256;
-  l.frame_count = 32;
-  bench.clear_table();
-  preload_near_range(bench, 0, 4);
-  auto contents = far_contents(2);
-  for (unsigned i = 0; i < 2; i++) bench.preload_far(64 + i, contents[i]);
   const unsigned far_latency = unsigned(bench.args.num("far_latency", 800));
   const uint32_t timeout = uint32_t(bench.args.num("timeout", 300));
-  bench.far.config.latency_min = bench.far.config.latency_max = far_latency;
-  bench.far.config.ready_percent = 100;
-  bench.start();
+  start_slow_far(bench, 2, far_latency);
   bench.host.config.bready_percent = 100;
   bench.apb_write(MTC_JOB_TIMEOUT, timeout);
   uint32_t free_before = bench.apb_read(MTC_FREE_FRAMES);
@@ -253,19 +245,10 @@ TOP_TEST(timeout_write_far) {
 // Demand reads of FAR pages in every burst shape, all accepted together, whose starts are withdrawn because the
 // far tier answers after the watchdog. Each read must end with all of its beats poisoned.
 TOP_TEST(withdraw_burst_shapes) {
-  Layout& l = bench.model.layout;
-  l.page_count = 256;
-  l.frame_count = 32;
-  bench.clear_table();
-  preload_near_range(bench, 0, 4);
   const uint64_t far_first = 64;
-  auto contents = far_contents(6);
-  for (unsigned i = 0; i < 6; i++) bench.preload_far(far_first + i, contents[i]);
   const unsigned far_latency = unsigned(bench.args.num("far_latency", 800));
   const uint32_t timeout = uint32_t(bench.args.num("timeout", 300));
-  bench.far.config.latency_min = bench.far.config.latency_max = far_latency;
-  bench.far.config.ready_percent = 100;
-  bench.start();
+  start_slow_far(bench, 6, far_latency);
   bench.host.config.valid_percent = 100;
   bench.host.config.rready_percent = 100;
   bench.apb_write(MTC_JOB_TIMEOUT, timeout);
@@ -323,19 +306,10 @@ TOP_TEST(withdraw_burst_shapes) {
 // Four write promotions time out and hold every lock entry. A write to a ZERO page waits for any unlock, and the
 // failed unlock of another page must wake it to replay, not answer it SLVERR.
 TOP_TEST(failed_unlock_other_page) {
-  Layout& l = bench.model.layout;
-  l.page_count = 256;
-  l.frame_count = 32;
-  bench.clear_table();
-  preload_near_range(bench, 0, 4);
   const uint64_t far_first = 64, zero_page = 200;
-  auto contents = far_contents(4);
-  for (unsigned i = 0; i < 4; i++) bench.preload_far(far_first + i, contents[i]);
   const unsigned far_latency = unsigned(bench.args.num("far_latency", 800));
   const uint32_t timeout = uint32_t(bench.args.num("timeout", 300));
-  bench.far.config.latency_min = bench.far.config.latency_max = far_latency;
-  bench.far.config.ready_percent = 100;
-  bench.start();
+  start_slow_far(bench, 4, far_latency);
   bench.host.config.bready_percent = 100;
   bench.apb_write(MTC_JOB_TIMEOUT, timeout);
 

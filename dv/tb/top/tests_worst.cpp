@@ -99,10 +99,8 @@ TOP_TEST(worst_streams) {
             worst.name, worst.stream.size(), size_class, count_matches(worst.stream));
   }
 
-  for (MemModel* memory : {&bench.near, &bench.far}) {
-    memory->config.latency_min = memory->config.latency_max = 60;
-    memory->config.ready_percent = 100;
-  }
+  fixed_latency(bench.near, 60);
+  fixed_latency(bench.far, 60);
   bench.start();
   bench.host.config.valid_percent = 100;
   bench.host.config.rready_percent = 100;
