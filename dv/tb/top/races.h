@@ -85,10 +85,9 @@ void expect_log_pages(Bench& bench, const char* name, const std::set<std::pair<u
 void read_back(Bench& bench, uint64_t count);
 
 uint32_t job_timeout(Bench& bench);
-
-// Demotion frame reads by page, in grant order
 bool is_frame_read(uint8_t id);
 
+// Demotion frame reads by page, in grant order
 struct FrameReads {
   std::map<uint64_t, uint64_t> page_of_frame;
   std::vector<std::pair<uint64_t, uint64_t>> order;  // page, cycle
