@@ -243,6 +243,19 @@ std::vector<std::shared_ptr<PageBytes>> compressible_corpus(unsigned count, unsi
   return pages;
 }
 
+std::vector<std::shared_ptr<PageBytes>> compressible_of_class(PageClass kind, unsigned count) {
+  std::vector<std::shared_ptr<PageBytes>> pages;
+  for (auto& page : corpus_pages()) {
+    if (page.kind != kind) continue;
+    auto bytes = std::make_shared<PageBytes>(page.bytes);
+    int length = lz4_length(*bytes);
+    if (length > 0 && length <= int(kStreamMax)) pages.push_back(bytes);
+    if (pages.size() == count) break;
+  }
+  TB_CHECK(pages.size() == count, "corpus has only %zu compressible %s pages", pages.size(), page_class_name(kind));
+  return pages;
+}
+
 TableView flushed_table(Bench& bench) {
   uint32_t status = bench.command(MTC_OP_FLUSH);
   TB_CHECK(!(status & MTC_CMD_STATUS_ERROR), "FLUSH ended with an error (CMD_STATUS %#x)", status);

@@ -69,6 +69,9 @@ void expect_log_codes(Bench& bench, const char* name, const std::set<unsigned>& 
 std::vector<std::shared_ptr<PageBytes>> compressible_corpus(unsigned count, unsigned skip = 0,
                                                             int longest = int(kStreamMax));
 
+// Corpus pages of one class that fit in 7 sectors
+std::vector<std::shared_ptr<PageBytes>> compressible_of_class(PageClass kind, unsigned count);
+
 // Flushes the metadata cache and reads the table
 TableView flushed_table(Bench& bench);
 

@@ -4,7 +4,7 @@
 #include <deque>
 
 #include "mtc_regs.h"
-#include "tests.h"
+#include "races.h"
 
 namespace {
 
@@ -12,53 +12,22 @@ constexpr unsigned kSourceMigrate = 3;
 
 bool from_migrate(uint8_t id) { return (id >> 6) == kSourceMigrate; }
 
-std::vector<std::shared_ptr<PageBytes>> compressible_pages(PageClass kind, unsigned count) {
-  std::vector<std::shared_ptr<PageBytes>> pages;
-  for (auto& page : corpus_pages()) {
-    if (page.kind != kind) continue;
-    auto bytes = std::make_shared<PageBytes>(page.bytes);
-    std::vector<char> out(LZ4_compressBound(4096));
-    int length = LZ4_compress_default(reinterpret_cast<const char*>(bytes->data()), out.data(), 4096, int(out.size()));
-    if (length > 0 && length <= int(kStreamMax)) pages.push_back(bytes);
-    if (pages.size() == count) break;
-  }
-  TB_CHECK(pages.size() == count, "corpus has only %zu compressible %s pages", pages.size(), page_class_name(kind));
-  return pages;
-}
-
 // ELF and Python pages alternately, every third one packed by the HC compressor
 std::vector<PreloadedFar> preload_far_pages(Bench& bench, uint64_t first_page, unsigned count) {
-  auto elf = compressible_pages(PageClass::Elf, (count + 1) / 2);
-  auto python = compressible_pages(PageClass::Python, count / 2);
+  auto elf = compressible_of_class(PageClass::Elf, (count + 1) / 2);
+  auto python = compressible_of_class(PageClass::Python, count / 2);
   std::vector<PreloadedFar> loaded;
   for (unsigned i = 0; i < count; i++)
     loaded.push_back(bench.preload_far(first_page + i, i % 2 ? python[i / 2] : elf[i / 2], i % 3 == 2));
   return loaded;
 }
 
-void set_referenced(Bench& bench, uint64_t page) {
-  EntryFields fields = unpack_fields(bench.read_raw_entry(page));
-  fields.referenced = true;
-  bench.write_entry(page, fields);
-}
-
-uint32_t counter(Bench& bench, unsigned n) { return bench.apb_read(MTC_COUNTER(n)); }
-
 void wait_counter(Bench& bench, unsigned n, uint32_t value, uint64_t limit, const char* what) {
   uint64_t start = bench.cycle;
-  while (counter(bench, n) < value) {
+  while (read_counter(bench, n) < value) {
     TB_CHECK(bench.cycle - start < limit, "timeout after %llu cycles waiting for %s", (unsigned long long)limit, what);
     bench.run(50);
   }
-}
-
-void migration_policy(Bench& bench, uint32_t low, uint32_t high, uint64_t sweep_start) {
-  bench.apb_write(MTC_LOW_WATERMARK, low);
-  bench.apb_write(MTC_HIGH_WATERMARK, high);
-  bench.apb_write(MTC_SWEEP_START, uint32_t(sweep_start));
-  bench.apb_write(MTC_SWEEP_INTERVAL, 4);
-  bench.apb_write(MTC_BW_BYTES, 0x10000);
-  bench.apb_write(MTC_BW_BURST, 0x10000);
 }
 
 // Near traffic of the migration engine to one frame
@@ -86,7 +55,7 @@ void demote_race(Bench& bench, DemoteKind kind, const char* name) {
   bench.model.layout.frame_count = 16;
   bench.clear_table();
   const uint64_t target = 5;
-  std::shared_ptr<PageBytes> content = kind == DemoteKind::kCompressible ? compressible_pages(PageClass::Elf, 1)[0]
+  std::shared_ptr<PageBytes> content = kind == DemoteKind::kCompressible ? compressible_of_class(PageClass::Elf, 1)[0]
                                        : kind == DemoteKind::kZero        ? std::make_shared<PageBytes>()
                                                                           : random_page(bench.rng);
   uint32_t frame = bench.preload_near(target, content);
@@ -101,7 +70,7 @@ void demote_race(Bench& bench, DemoteKind kind, const char* name) {
   bench.far.on_aw = [&](uint8_t, uint64_t, unsigned) {
     if (!far_aw) far_aw = bench.cycle;
   };
-  migration_policy(bench, 17, 17, target);
+  set_policy(bench, 17, 17, target, 0x10000, 0x10000);
   bench.enable(true, true);
 
   // Compressible pages are hit at their far write, incompressible ones once the frame is read, and zero pages
@@ -122,8 +91,8 @@ void demote_race(Bench& bench, DemoteKind kind, const char* name) {
   // Wait for the demotion to end one way or another
   uint64_t start = bench.cycle;
   for (;;) {
-    uint32_t ended = counter(bench, MTC_CNT_ABORT) + counter(bench, MTC_CNT_DEMOTION) +
-                     counter(bench, MTC_CNT_ZERO_PAGE) + counter(bench, MTC_CNT_INCOMPRESSIBLE);
+    uint32_t ended = read_counter(bench, MTC_CNT_ABORT) + read_counter(bench, MTC_CNT_DEMOTION) +
+                     read_counter(bench, MTC_CNT_ZERO_PAGE) + read_counter(bench, MTC_CNT_INCOMPRESSIBLE);
     if (ended) break;
     TB_CHECK(bench.cycle - start < 20000, "%s: the demotion never ended", name);
     bench.run(50);
@@ -168,7 +137,7 @@ TOP_TEST(demote_read_slverr) {
   bench.model.layout.frame_count = 16;
   bench.clear_table();
   const uint64_t target = 9;
-  uint32_t frame = bench.preload_near(target, compressible_pages(PageClass::Python, 1)[0]);
+  uint32_t frame = bench.preload_near(target, compressible_of_class(PageClass::Python, 1)[0]);
   MemFault fault;
   fault.low = bench.model.layout.frame_addr(frame) + 64 * 20;
   fault.high = fault.low + 64;
@@ -176,7 +145,7 @@ TOP_TEST(demote_read_slverr) {
   bench.near.faults.push_back(fault);
   bench.start();
   uint32_t free_before = bench.apb_read(MTC_FREE_FRAMES);
-  migration_policy(bench, 17, 17, target);
+  set_policy(bench, 17, 17, target, 0x10000, 0x10000);
   bench.enable(true, true);
   bench.run_until([&] { return bench.near.faults[0].hits > 0; }, 20000, "the demotion to read the frame");
   bench.enable(true, false);
@@ -217,7 +186,7 @@ TOP_TEST(far_read_background) {
   preload_near_range(bench, 0, 4);
   const unsigned background_count = 36, demand_count = 4;
   auto background = preload_far_pages(bench, 100, background_count);
-  for (auto& far : background) set_referenced(bench, far.page);
+  for (auto& far : background) mark_referenced(bench, far.page);
   auto demand = preload_far_pages(bench, 200, demand_count + 1);
   bench.near.config.latency_min = bench.near.config.latency_max = 60;
   bench.far.config.latency_min = bench.far.config.latency_max = 60;
@@ -250,7 +219,7 @@ TOP_TEST(far_read_background) {
   bench.drain();
   uint64_t baseline_latency = baseline->first_cycle - baseline->accept_cycle;
 
-  migration_policy(bench, 0, 0, 100);
+  set_policy(bench, 0, 0, 100, 0x10000, 0x10000);
   bench.enable(true, true);
   std::vector<uint64_t> latencies;
   for (unsigned i = 0; i < demand_count; i++) {
@@ -343,7 +312,7 @@ TOP_TEST(save_restore_live) {
   bench.model.layout.frame_count = 48;
   bench.clear_table();
   preload_near_range(bench, 0, 8);
-  auto near_corpus = compressible_pages(PageClass::Elf, 8);
+  auto near_corpus = compressible_of_class(PageClass::Elf, 8);
   for (unsigned i = 0; i < 8; i++) bench.preload_near(8 + i, near_corpus[i]);
   auto loaded = preload_far_pages(bench, 64, 16);
   std::vector<uint64_t> zero_pages;
@@ -361,7 +330,7 @@ TOP_TEST(save_restore_live) {
     TB_CHECK(!(bench.command(MTC_OP_RELEASE, page) & MTC_CMD_STATUS_ERROR), "RELEASE failed");
     bench.model.release(page, bench.cycle);
   }
-  migration_policy(bench, 48, 49, 8);
+  set_policy(bench, 48, 49, 8, 0x10000, 0x10000);
   bench.enable(true, true);
   bench.run(12000);
   bench.enable(true, false);
@@ -404,7 +373,7 @@ TOP_TEST(save_restore_live) {
   for (unsigned i = 8; i < loaded.size(); i++)
     bench.host.push(line_write(bench.rng, uint8_t(40 + i), loaded[i].page, 5, 1));
   bench.drain(400000);
-  migration_policy(bench, 48, 49, 0);
+  set_policy(bench, 48, 49, 0, 0x10000, 0x10000);
   bench.enable(true, true);
   bench.run(20000);
   bench.enable(true, false);
@@ -436,7 +405,7 @@ TOP_TEST(full_near_far_reads) {
   bench.model.layout.page_count = 1024;
   bench.model.layout.frame_count = 32;
   bench.clear_table();
-  auto near_corpus = compressible_pages(PageClass::Python, 32);
+  auto near_corpus = compressible_of_class(PageClass::Python, 32);
   for (unsigned i = 0; i < 32; i++) bench.preload_near(i, near_corpus[i]);
   auto loaded = preload_far_pages(bench, 512, 24);
   bench.start();
@@ -445,7 +414,7 @@ TOP_TEST(full_near_far_reads) {
   for (unsigned i = 0; i < 16; i++) bench.host.push(line_read(uint8_t(i), loaded[i].page, 0, 64));
   bench.drain();
   bench.run(500);
-  uint32_t served = counter(bench, MTC_CNT_SERVE);
+  uint32_t served = read_counter(bench, MTC_CNT_SERVE);
 
   // The write waits for a frame, and the sweep frees some
   const uint64_t write_page = loaded[16].page;
@@ -455,7 +424,7 @@ TOP_TEST(full_near_far_reads) {
   bench.run(2000);
   TB_CHECK(!write->done, "the write to a FAR page completed with no free frame");
   uint64_t migration_on = bench.cycle;
-  migration_policy(bench, 4, 33, 0);
+  set_policy(bench, 4, 33, 0, 0x10000, 0x10000);
   bench.enable(true, true);
   for (unsigned i = 17; i < loaded.size(); i++) bench.host.push(line_read(uint8_t(i), loaded[i].page, 0, 64));
   bench.drain(200000);
@@ -480,7 +449,7 @@ TOP_TEST(set_four_locked) {
   preload_near_range(bench, 0, 4);
   const uint64_t set = 7;
   std::vector<PreloadedFar> locked;
-  auto contents = compressible_pages(PageClass::Elf, 5);
+  auto contents = compressible_of_class(PageClass::Elf, 5);
   for (unsigned way = 0; way < 4; way++) locked.push_back(bench.preload_far(set + 1024 * way, contents[way]));
   const uint64_t near_page = set + 4096, far_page = set + 5120;
   bench.preload_near(near_page, random_page(bench.rng));
@@ -577,7 +546,7 @@ TOP_TEST(watchdog_frame_write) {
   auto read = line_read(1, loaded[0].page, 0, 64);
   bench.host.push(read);
   uint64_t start = bench.cycle;
-  while (!counter(bench, MTC_CNT_JOB_TIMEOUT)) {
+  while (!read_counter(bench, MTC_CNT_JOB_TIMEOUT)) {
     TB_CHECK(bench.cycle - start < 20000, "the promotion never timed out");
     bench.run(20);
   }

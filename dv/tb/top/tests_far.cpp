@@ -12,26 +12,12 @@ namespace {
 constexpr unsigned kBackgroundBit = 4;
 constexpr uint64_t kStreamBound = 1200;
 
-// Corpus pages of one class that fit in 7 sectors
-std::vector<std::shared_ptr<PageBytes>> far_candidates(PageClass kind, unsigned count) {
-  std::vector<std::shared_ptr<PageBytes>> pages;
-  for (auto& page : corpus_pages()) {
-    if (page.kind != kind) continue;
-    auto bytes = std::make_shared<PageBytes>(page.bytes);
-    int length = lz4_length(*bytes);
-    if (length > 0 && length <= int(kStreamMax)) pages.push_back(bytes);
-    if (pages.size() == count) break;
-  }
-  TB_CHECK(pages.size() == count, "corpus has only %zu compressible %s pages", pages.size(), page_class_name(kind));
-  return pages;
-}
-
 // Far pages from ELF and Python sources, some with the HC compressor
 std::vector<PreloadedFar> preload_far_mix(Bench& bench, uint64_t first_page, unsigned per_class, bool with_hc) {
   std::vector<PreloadedFar> loaded;
   uint64_t page = first_page;
   for (PageClass kind : {PageClass::Elf, PageClass::Python}) {
-    auto contents = far_candidates(kind, per_class);
+    auto contents = compressible_of_class(kind, per_class);
     for (unsigned i = 0; i < per_class; i++) loaded.push_back(bench.preload_far(page++, contents[i], with_hc && i % 2));
   }
   return loaded;
