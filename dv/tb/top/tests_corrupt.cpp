@@ -2,8 +2,8 @@
 
 #include <algorithm>
 
+#include "corrupt_runs.h"
 #include "mtc_regs.h"
-#include "tests.h"
 
 namespace {
 
@@ -21,38 +21,7 @@ bool same_entry(const Entry128& a, const Entry128& b) { return a.lo == b.lo && a
 
 const char* kDamageNames[] = {"single-bit", "double-bit", "range"};
 
-// One damaged copy of an entry, in the table or in one fill beat
-struct EntryDamage {
-  enum Kind { kSingle, kDouble, kRange } kind;
-  uint64_t page;
-  Entry128 bytes;
-  unsigned syndrome = 0;
-  bool stored = true;
-  bool before_start = false;
-  bool delivered = false;  // a fill beat carried it with OKAY
-  bool present = false;    // still in the table at the first final flush
-  bool forced = false;
-  bool consumed = false;   // matched by a log entry
-  unsigned reads_waiting = 0;
-};
-
-// A stream beat that always fails, or fails once
-struct FarFault {
-  enum Kind { kFlip, kSlverrMiddle, kSlverrLast } kind;
-  uint64_t page;
-  uint64_t beat_addr;
-  unsigned bit = 0;
-  bool persistent = true;
-  unsigned hits = 0;
-  unsigned logged = 0;
-};
-
 const char* kFarNames[] = {"bit flip", "SLVERR mid-burst", "SLVERR on the last beat"};
-
-struct Logged {
-  Bench::LogEntry entry;
-  unsigned phase;
-};
 
 std::vector<std::shared_ptr<PageBytes>> compressible(unsigned count) {
   std::vector<std::shared_ptr<PageBytes>> pages;
@@ -69,58 +38,7 @@ std::vector<std::shared_ptr<PageBytes>> compressible(unsigned count) {
   return picked;
 }
 
-// Random corruption of entries, far beats and near responses under host traffic and the sweep
-class CorruptionRun {
- public:
-  explicit CorruptionRun(Bench& bench_in) : bench(bench_in), layout(bench_in.model.layout) {}
-
-  Bench& bench;
-  Layout& layout;
-  bool injecting = false;
-  bool trace = false;
-
-  // Page groups
-  std::vector<uint64_t> host_slverr_pages, churn_pages, zero_pages, far_pages, far_fault_pages, entry_pages;
-  std::vector<uint64_t> traffic_pool;
-  std::map<uint64_t, uint64_t> frame_owner;  // random NEAR pages keep their frame for the whole run
-  std::set<uint64_t> entry_page_set;
-
-  // Ledgers
-  std::vector<EntryDamage> damages;
-  std::set<uint64_t> stored_damage_pages;
-  std::map<uint64_t, uint64_t> armed_fill_slverr;  // table line, cycle armed
-  std::map<uint64_t, unsigned> fired_fill_slverr;  // table line, fills failed
-  std::vector<FarFault> far_faults;
-  std::map<uint64_t, unsigned> host_slverr_by_page;
-  unsigned migrate_slverr = 0;
-  std::vector<Logged> log;
-  std::vector<HostTxnPtr> txns;
-  std::map<uint64_t, std::pair<uint8_t, uint64_t>> near_open;  // address, (ID, cycle)
-
-  // Rates in 1/1000 per beat
-  unsigned host_slverr_rate = 15, migrate_slverr_rate = 150, fill_flip_rate = 25;
-
-  uint64_t line_of_page(uint64_t page) const { return layout.entry_addr(page) & ~63ULL; }
-  uint64_t first_page_of_line(uint64_t line) const { return (line - layout.table_base) / 16; }
-
-  void setup();
-  void attach();
-  void damage_entry(uint64_t page, bool before_start);
-  void arm_fill_slverr();
-  void traffic_round(unsigned count);
-  void pop_log(unsigned phase);
-  void settle();
-  void check_random_phase(const std::vector<uint32_t>& counters);
-  void force_present(std::vector<uint32_t>& counters);
-  void read_far_faults();
-  void check_totals();
-  void check_quarantined();
-
- private:
-  void near_beat(uint8_t id, uint64_t addr, std::vector<uint8_t>& data, unsigned& resp);
-  void far_beat(uint64_t addr, std::vector<uint8_t>& data, unsigned& resp);
-  unsigned waiting_reads(uint64_t page) const;
-};
+}  // namespace
 
 void CorruptionRun::setup() {
   bench.clear_table();
@@ -516,7 +434,7 @@ void CorruptionRun::force_present(std::vector<uint32_t>& counters) {
   pop_log(1);
   counters = bench.read_counters();
   for (auto& item : log) {
-    if (item.phase != 1) continue;
+    if (item.phase != 1 || (foreign && foreign(item.entry))) continue;
     auto& entry = item.entry;
     EntryDamage* match = nullptr;
     for (auto& damage : damages) {
@@ -567,6 +485,7 @@ void CorruptionRun::check_totals() {
   for (auto& item : log) {
     auto& entry = item.entry;
     by_code[entry.code]++;
+    if (foreign && foreign(entry)) continue;
     switch (entry.code) {
       case MTC_ERR_META_UNCORRECTED:
       case MTC_ERR_META_RANGE:
@@ -629,7 +548,7 @@ void CorruptionRun::check_totals() {
   unsigned host_injected = 0, host_reports = 0;
   for (auto& [page, injected] : host_slverr_by_page) host_injected += injected;
   for (auto& item : log)
-    if (item.entry.code == MTC_ERR_HOST_NEAR_SLVERR) {
+    if (item.entry.code == MTC_ERR_HOST_NEAR_SLVERR && slverr_pages.count(item.entry.page)) {
       reports[item.entry.page]++;
       host_reports++;
     }
@@ -679,8 +598,9 @@ void CorruptionRun::check_totals() {
     TB_CHECK(counters[tally.counter] == logged, "counter %u is %u, but the log holds %u reports of its codes",
              tally.counter, counters[tally.counter], logged);
   }
-  TB_CHECK(by_code[MTC_ERR_NEAR_SLVERR] == migrate_slverr, "%u NEAR_SLVERR reports for %u failed demotion reads",
-           by_code[MTC_ERR_NEAR_SLVERR], migrate_slverr);
+  if (!foreign)
+    TB_CHECK(by_code[MTC_ERR_NEAR_SLVERR] == migrate_slverr, "%u NEAR_SLVERR reports for %u failed demotion reads",
+             by_code[MTC_ERR_NEAR_SLVERR], migrate_slverr);
   TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0, "%u jobs passed the watchdog", counters[MTC_CNT_JOB_TIMEOUT]);
   uint32_t overflow = bench.apb_read(MTC_LOG_OVERFLOW);
   TB_CHECK(overflow == 0, "%u reports were lost to a full log", overflow);
@@ -734,8 +654,6 @@ void CorruptionRun::check_quarantined() {
   }
   tb_note("corrupt_random: %zu pages with reported errors are QUARANTINED in the table", pages.size());
 }
-
-}  // namespace
 
 // Entry, far-beat and near-response corruption under host traffic and the sweep
 TOP_TEST(corrupt_random) {

@@ -4,8 +4,8 @@
 #include <deque>
 #include <functional>
 
+#include "corrupt_runs.h"
 #include "mtc_regs.h"
-#include "tests.h"
 
 namespace {
 
@@ -32,104 +32,34 @@ std::vector<std::shared_ptr<PageBytes>> packable(unsigned count) {
   return picked;
 }
 
-// One write burst that the memory answered with an error
-struct FailedBurst {
-  uint8_t id;
-  uint64_t addr;
-  unsigned len;
-  unsigned resp;
-  bool land;
-  uint64_t last_beat_cycle;
-  uint64_t b_cycle = 0;
-  uint64_t page = 0;  // host bursts only
-};
-
-// Write-response errors on every kind of near and far write, under host traffic and the sweep
-class WriteRespRun {
- public:
-  explicit WriteRespRun(Bench& bench_in) : bench(bench_in), layout(bench_in.model.layout) {}
-
-  Bench& bench;
-  Layout& layout;
-  bool injecting = false;
-  bool arm_frame = false;  // fail the next frame write even while not injecting
-  bool trace = false;
-
-  std::vector<uint64_t> host_pages, churn_pages, zero_pages, far_pages, pool;
-  std::set<uint64_t> job_pages, zero_page_set;
-  std::map<uint64_t, uint64_t> frame_owner;
-
-  // Rates in 1/1000 per burst
-  unsigned host_rate = 30, frame_rate = 3, far_rate = 60, writeback_rate = 40, bitmap_rate = 20, ring_rate = 250;
-
-  std::deque<FailedBurst> host_failed, frame_failed, far_failed, alloc_failed, writeback_failed;
-  std::map<uint64_t, std::vector<FailedBurst*>> open_by_addr[2];  // near, far
-  std::map<uint64_t, unsigned> writeback_left;
-  std::set<uint64_t> writeback_retry;
-  unsigned ring_seen = 0;
-  std::map<uint8_t, uint64_t> quiet_until[2];
-  std::map<uint64_t, uint64_t> retired_frames;    // frame, cycle of the failed B
-  std::map<uint64_t, uint64_t> retired_sectors;   // sector, cycle of the failed B
-  std::vector<Bench::LogEntry> log;
-  std::vector<HostTxnPtr> txns;
-
-  struct PromotionOutcome {
-    uint64_t page;
-    HostTxnPtr txn;
-    unsigned state;
-  };
-  std::vector<PromotionOutcome> promotion_outcomes;
-
-  void setup();
-  void attach();
-  void traffic_round(unsigned count);
-  void pop_log();
-  void touch_all();
-  void failed_promotions();
-  void check_failed_promotions();
-  void read_back();
-  void check_log(const std::vector<uint32_t>& counters);
-  void check_host_pages();
-  void check_job_pages();
-  void check_table();
-
- private:
-  void near_burst(uint8_t id, uint64_t addr, unsigned len, const std::vector<std::vector<uint8_t>>& strobe,
-                  unsigned& resp, bool& land);
-  void far_burst(uint8_t id, uint64_t addr, unsigned len, unsigned& resp, bool& land);
-  void write_done(unsigned port, uint64_t addr, unsigned resp);
-  void check_not_retired(unsigned port, uint8_t id, uint64_t addr, unsigned len, const char* what);
-  unsigned pick_error();
-  bool class_of_ring(uint64_t addr, unsigned& cls) const;
-  bool class_of_bitmap(uint64_t addr, unsigned& cls, uint64_t& first_slot) const;
-  uint64_t slots(unsigned cls) const { return cls == 0 ? layout.frame_count : layout.class_slot_count[cls]; }
-};
+}  // namespace
 
 void WriteRespRun::setup() {
-  bench.clear_table();
+  if (clear_first) bench.clear_table();
   auto contents = packable(120);
   unsigned next_content = 0;
 
   // Incompressible pages keep their frame, so a host burst to that frame names its page. The groups share
   // cache sets 0 to 47, so entries are evicted and written back under traffic.
-  for (uint64_t page = 0; page < 32; page++) {
+  for (uint64_t page = page_offset; page < page_offset + 32; page++) {
     frame_owner[bench.preload_near(page, random_page(bench.rng))] = page;
     bench.model.page(page).write_may_fail = true;
     host_pages.push_back(page);
+    host_page_set.insert(page);
   }
-  for (uint64_t page = 1024; page < 1072; page++) {
+  for (uint64_t page = page_offset + 1024; page < page_offset + 1072; page++) {
     bench.preload_near(page, contents[next_content++ % contents.size()]);
     churn_pages.push_back(page);
   }
-  for (uint64_t page = 2048; page < 2080; page++) {
+  for (uint64_t page = page_offset + 2048; page < page_offset + 2080; page++) {
     bench.preload_zero(page);
     zero_pages.push_back(page);
   }
-  for (uint64_t page = 3072; page < 3120; page++) {
+  for (uint64_t page = page_offset + 3072; page < page_offset + 3120; page++) {
     bench.preload_far(page, contents[next_content++ % contents.size()], page % 3 == 0);
     far_pages.push_back(page);
   }
-  for (uint64_t page = 4096; page < 4144; page++) {
+  for (uint64_t page = page_offset + 4096; page < page_offset + 4144; page++) {
     bench.preload_near(page, contents[next_content++ % contents.size()]);
     churn_pages.push_back(page);
   }
@@ -411,9 +341,10 @@ void WriteRespRun::check_log(const std::vector<uint32_t>& counters) {
   std::vector<uint32_t> alloc_reports;
   for (auto& entry : log) {
     by_code[entry.code]++;
+    if (foreign && foreign(entry)) continue;
     switch (entry.code) {
       case MTC_ERR_HOST_NEAR_SLVERR:
-        TB_CHECK(entry.source == MTC_SRC_HOST && !entry.quarantined && entry.page < host_pages.size(),
+        TB_CHECK(entry.source == MTC_SRC_HOST && !entry.quarantined && host_page_set.count(entry.page),
                  "HOST_NEAR_SLVERR for page %#llx source %u quarantined %d", (unsigned long long)entry.page,
                  entry.source, entry.quarantined);
         host_reports[entry.page]++;
@@ -507,9 +438,10 @@ void WriteRespRun::check_log(const std::vector<uint32_t>& counters) {
            alloc_near, alloc_failed.size());
   TB_CHECK(alloc_faults <= alloc_dropped, "%u allocator faults for %u allocator writes that did not land",
            alloc_faults, alloc_dropped);
-  TB_CHECK(migrate_near <= frame_failed.size() && migrate_near + counters[MTC_CNT_PREEMPT] >= frame_failed.size(),
-           "%u migration NEAR_SLVERR reports for %zu failed frame writes and %u preemptions", migrate_near,
-           frame_failed.size(), counters[MTC_CNT_PREEMPT]);
+  if (!foreign)
+    TB_CHECK(migrate_near <= frame_failed.size() && migrate_near + counters[MTC_CNT_PREEMPT] >= frame_failed.size(),
+             "%u migration NEAR_SLVERR reports for %zu failed frame writes and %u preemptions", migrate_near,
+             frame_failed.size(), counters[MTC_CNT_PREEMPT]);
   TB_CHECK(far_reports <= far_failed.size(), "%u FAR_SLVERR reports for %zu failed far writes", far_reports,
            far_failed.size());
   TB_CHECK(by_code[MTC_ERR_RETIRED] == frame_failed.size() + far_failed.size(),
@@ -560,7 +492,7 @@ void WriteRespRun::check_host_pages() {
     failed_bursts[burst.page]++;
   }
   for (auto& txn : txns) {
-    if (txn->page() >= host_pages.size()) continue;
+    if (!host_page_set.count(txn->page())) continue;
     if (!txn->write) {
       TB_CHECK(txn->poisoned_beats() == 0, "read of page %#llx poisoned with no fault on its reads",
                (unsigned long long)txn->page());
@@ -604,7 +536,8 @@ void WriteRespRun::check_job_pages() {
 void WriteRespRun::check_table() {
   std::set<uint64_t> quarantining;
   for (auto& entry : log)
-    if (entry.code == MTC_ERR_NEAR_SLVERR && entry.source == MTC_SRC_MIGRATE && entry.quarantined)
+    if (entry.code == MTC_ERR_NEAR_SLVERR && entry.source == MTC_SRC_MIGRATE && entry.quarantined &&
+        !(foreign && foreign(entry)))
       quarantining.insert(entry.page);
   unsigned quarantined = 0;
   for (uint64_t page : pool) {
@@ -647,8 +580,6 @@ void WriteRespRun::check_table() {
   tb_note("write_resp: %u pages QUARANTINED by failed zero fills, %zu frames and %zu sectors retired", quarantined,
           retired_frames.size(), retired_sectors.size());
 }
-
-}  // namespace
 
 // SLVERR and DECERR on write responses of both tiers under host traffic and the sweep
 TOP_TEST(corrupt_write_resp) {
