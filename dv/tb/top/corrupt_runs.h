@@ -119,6 +119,7 @@ class WriteRespRun {
   uint64_t page_offset = 0;
   bool clear_first = true;
   std::function<bool(const Bench::LogEntry&)> foreign;
+  std::function<bool(uint8_t id)> frame_may_fail;
 
   std::vector<uint64_t> host_pages, churn_pages, zero_pages, far_pages, pool;
   std::set<uint64_t> host_page_set, job_pages, zero_page_set;
@@ -157,6 +158,7 @@ class WriteRespRun {
   void check_host_pages();
   void check_job_pages();
   void check_table();
+  bool class_of_ring(uint64_t addr, unsigned& cls) const;
 
  private:
   void near_burst(uint8_t id, uint64_t addr, unsigned len, const std::vector<std::vector<uint8_t>>& strobe,
@@ -165,7 +167,6 @@ class WriteRespRun {
   void write_done(unsigned port, uint64_t addr, unsigned resp);
   void check_not_retired(unsigned port, uint8_t id, uint64_t addr, unsigned len, const char* what);
   unsigned pick_error();
-  bool class_of_ring(uint64_t addr, unsigned& cls) const;
   bool class_of_bitmap(uint64_t addr, unsigned& cls, uint64_t& first_slot) const;
   uint64_t slots(unsigned cls) const { return cls == 0 ? layout.frame_count : layout.class_slot_count[cls]; }
 };

@@ -170,6 +170,8 @@ void WriteRespRun::near_burst(uint8_t id, uint64_t addr, unsigned len, const std
       arm_frame = false;
     else if (bench.cycle < quiet_until[0][id & 7] || bench.rng.below(1000) >= frame_rate)
       return;
+    else if (frame_may_fail && !frame_may_fail(id))
+      return;
     quiet_until[0][id & 7] = bench.cycle + 4000;
     failed.resp = resp = pick_error();
     failed.land = land = bench.rng.chance(50);
