@@ -48,24 +48,27 @@ test: $(addprefix bench-,$(BENCHES))
 model:
 	$(MAKE) -C model
 
-# Long random corruption run outside CI, one log per seed
+# Long random corruption runs outside CI, both tests on every seed, one log per run
 SOAK_SEEDS ?= 20
 SOAK_FIRST ?= 100
 SOAK_ROUNDS ?= 200
+SOAK_TESTS ?= corrupt_random corrupt_mixed
 .PHONY: soak
 soak: bench-top
 	mkdir -p $(BUILD)/soak
-	@failed=0; \
+	@failed=0; runs=0; \
 	for seed in $$(seq $(SOAK_FIRST) $$(($(SOAK_FIRST) + $(SOAK_SEEDS) - 1))); do \
-	  log=$(BUILD)/soak/corrupt_random_$$seed.log; \
-	  if $(BUILD)/top/Vmtc_top +test=corrupt_random +seed=$$seed +rounds=$(SOAK_ROUNDS) \
-	      +verilator+rand+reset+2 > $$log 2>&1; then \
-	    echo "PASS seed $$seed"; \
-	  else \
-	    echo "FAIL seed $$seed: $$(grep -m1 '^FAIL' $$log)"; failed=$$((failed + 1)); \
-	  fi; \
+	  for test in $(SOAK_TESTS); do \
+	    log=$(BUILD)/soak/$${test}_$$seed.log; runs=$$((runs + 1)); \
+	    if $(BUILD)/top/Vmtc_top +test=$$test +seed=$$seed +rounds=$(SOAK_ROUNDS) \
+	        +verilator+rand+reset+2 > $$log 2>&1; then \
+	      echo "PASS $$test seed $$seed"; \
+	    else \
+	      echo "FAIL $$test seed $$seed: $$(grep -m1 '^FAIL' $$log)"; failed=$$((failed + 1)); \
+	    fi; \
+	  done; \
 	done; \
-	echo "soak: $$failed of $(SOAK_SEEDS) seeds failed"; test $$failed -eq 0
+	echo "soak: $$failed of $$runs runs failed"; test $$failed -eq 0
 
 clean:
 	rm -rf $(BUILD)

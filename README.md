@@ -86,8 +86,9 @@ point not hit. `make mutants` applies each row of `dv/mutants.tsv` to a copy
 of the RTL and runs its test. Outside CI: `make model` (rumur), `make fuzz`
 (the full 200,000-stream decoder fuzz), `make synth`, `make pnr` and
 `make gates` (the OpenROAD flow, and the netlist in Icarus and Verilator).
-`make soak` runs the random corruption test on `SOAK_SEEDS` seeds from
-`SOAK_FIRST`, each for `SOAK_ROUNDS` rounds of traffic.
+`make soak` runs the random corruption test and the mixed corruption test
+(`SOAK_TESTS`) on `SOAK_SEEDS` seeds from `SOAK_FIRST`, each for
+`SOAK_ROUNDS` rounds of traffic.
 
 A full `.ci/run` on a clean clone took 45 minutes (lint, elab, test and formal 25 of them) on an 8-core machine shared with a layout run, against the half hour it aims at.
 
