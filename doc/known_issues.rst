@@ -176,16 +176,17 @@ Open weaknesses
        frees nothing. The allocator cannot tell such a free from a correct
        one. No test reaches it.
    * - Top-level fuzzing
-     - ``top_corrupt_random`` mixes entry, fill, far-beat and near-read
-       corruption with host traffic and the sweep on four seeds, and
-       ``make soak`` runs it longer. Errors on write responses are injected
-       by ``top_corrupt_write_resp`` on three seeds instead (host line
-       writes, frame writes of promotions and zero fills, demotion far
-       writes, metadata write-backs, allocator ring and bitmap writes), so
-       the two kinds of corruption never meet in one run. Write-backs fail
-       at most three times in a row there, and the table region that fails
-       for good is left to ``top_meta_wb_slverr``. ``make soak`` does not run
-       the write-response test.
+     - ``top_corrupt_mixed`` runs the read-side faults of
+       ``top_corrupt_random`` and the write-response errors of
+       ``top_corrupt_write_resp`` in one run on three seeds, and ``make soak``
+       runs it beside ``top_corrupt_random``. A failed frame write can poison
+       a read without a quarantine, so in the mixed run the read side's pages
+       no longer require every access after a first error to fail (only the
+       persistent far faults do), and migration ``ErrNearSlverr`` reports of
+       the two families are counted together. Write-backs fail at most three
+       times in a row, and the table region that fails for good is left to
+       ``top_meta_wb_slverr``. ``make soak`` has not been run with the mixed
+       test yet.
    * - Host near SLVERR reports
      - The specification does not say whether a host read with several
        failed lines gives one ``ErrHostNearSlverr`` report or one per line.
@@ -232,12 +233,17 @@ Open weaknesses
        placement with an ideal clock, so the margin still has to carry the
        wires and buffers of the layout.
    * - Bandwidth cap check
-     - ``top_bw_cap_change`` checks the bucket of the migration engine section
-       at every refill phase, but with a refill that never lowers the level
-       and without the cut that a write of ``BW_BURST`` makes, so it accepts
-       somewhat more than the rule allows. It checks the 1,024-cycle form only
-       in windows with both registers unchanged and the bucket surely within
-       ``BW_BURST`` (832 windows on seed 1).
+     - Job starts and ends cannot be seen at the ports, so at a write of
+       ``BW_BURST`` under traffic the model of ``top_bw_cap_change`` keeps the
+       largest floor that the open jobs could still hold, and it can then
+       hold more than the design. On seed 1, 9 of the 11 depth writes cut
+       the level exactly and 2 were taken at that floor, up to 6,496 bytes
+       above the smallest one, and on seeds 2 and 3 all 11 were exact
+       (``make test``, ``top_bw_cap_change`` and its ``_s2`` and ``_s3``
+       runs). The bounds on a job's life
+       (admitted at most three ``JOB_TIMEOUT`` periods before its last burst,
+       ended at most one after its first) follow from the watchdog but are not
+       stated in the specification.
    * - Zero offsets
      - The decoder rejects a zero offset, which liblz4 1.10 accepts. This is
        the only disagreement seen in fuzzing: 66 of 172,479 streams with a

@@ -87,7 +87,7 @@ AR and have exactly one stream error logged. Every counter must equal the
 number of log entries of its codes, the log must not overflow, no job may
 reach its watchdog, and every page with a logged stream or entry error must be
 QUARANTINED in the table. ``make soak`` runs the same test on many seeds for
-longer.
+longer, together with ``corrupt_mixed``.
 
 Write-response errors
 ---------------------
@@ -164,6 +164,83 @@ promotion once under a read of a whole FAR page and once under a write of
 it. The page must stay FAR, the write must answer SLVERR, each failure must
 give one ``ErrNearSlverr`` and one ``ErrRetired`` report, and the read may
 return data or poison.
+
+Mixed corruption
+----------------
+
+``corrupt_mixed`` runs both families of faults at once. The pages of
+``corrupt_random`` keep their place and the pages of ``corrupt_write_resp``
+are moved up by 512, so the two sets never share a page or a table line,
+but they do share cache sets, jobs, the allocator and the log. Each round
+sends the host traffic of both runs, and the sweep demotes and promotes
+pages of both sets. Every fourth round ends with a quiet spell and a flush
+under write-back errors. Halfway through, a demotion storm is followed by an
+audit, a ``RELEASE`` of 40 NEAR pages of the write side and a read of every
+page of the write side. The releases free more frames than the prefetch
+holds, so the allocator writes its frame ring, which the hand of a sweep over
+8,192 pages rarely makes it do within the run. Host and far write errors are
+injected at 60 and 200 in 1,000 bursts instead of 30 and 60, because half
+the traffic goes to the read side. The run fails unless every
+kind of fault took effect at least once (host line, frame, far, write-back,
+ring and bitmap writes, and table entries, fills, far beats and near reads).
+
+A failed frame or far write can hit a job of any page, so the pages of the
+read side accept what such a job leaves behind (poison on a read, SLVERR on
+a waiting write). A failed promotion does not quarantine its page, so on
+these pages the reference model no longer requires every access after the
+first error to fail. Only the persistent far faults keep that rule, and the
+final check still finds every page with a reported stream or entry error
+QUARANTINED in the table.
+
+Each log entry is checked by the family that can have caused it. Entry,
+fill, CRC, format and quarantining far errors belong to the read side, and
+``ErrRetired``, allocator reports, ``META_WB_SLVERR`` and far errors without
+a quarantine belong to the write side. Host near errors go by page. A
+migration ``ErrNearSlverr`` without a quarantine can come from a failed
+demotion read or a failed frame write, so we count those together: there
+must be at most one per failed demotion read or frame write, and at most
+``PREEMPT`` fewer. The invariants, the final accounting of both runs and the
+three audits are the same as in the two tests alone. ``make soak`` runs
+``corrupt_random`` and ``corrupt_mixed`` on every seed.
+
+Bandwidth cap
+-------------
+
+``bw_cap_change`` follows the bucket of the migration engine section with a
+reference model fed by the background bursts at the ports and the register
+writes. The bucket is empty at reset, and a refill lands in every cycle that
+is a multiple of 1,024 cycles after reset is released. A burst is charged in
+the cycle its ``ARVALID`` or ``AWVALID`` is first asserted, after the refill
+of that cycle. A register value holds from the cycle after its APB access,
+and a ``BW_BURST`` write cuts the level in that cycle before the refill. The
+specification leaves the order within a cycle open. The order we took lets a
+burst use the refill of its own cycle, which is at most ``BW_BYTES`` more
+than the other order allows, and only in that cycle.
+
+The jobs are rebuilt from the bursts of each job slot. A demotion holds
+7,680 bytes less what it has issued, and a background promotion holds its
+stream and frame bytes less what it has issued. A job start and end cannot
+be seen at the ports, so the model takes the following bounds, with
+``JOB_TIMEOUT`` as T, and no job may pass its watchdog:
+
+* A job ends within T of its first burst, so it may hold what a demotion
+  left unused until then.
+* A job is admitted within 3T before its last burst, because a demotion may
+  wait for the compressor behind two others.
+* At most three background jobs hold a reservation at once.
+
+At a cut the model takes the largest floor these bounds allow, so it never
+holds less than the design. Every burst must find its bytes in the bucket,
+and every job must have seen 7,680 free bytes (the level less the
+reservations of jobs certainly running) at some cycle since it could have
+been admitted. While ``BW_BYTES`` and ``BW_BURST`` are both 7,680, the level
+never passes 7,680, so every job must start on exactly 7,680 free bytes. A
+model one byte smaller then finds no admissible cycle, and one byte larger
+finds a job with 7,681 bytes free, so both variants fail. We ran seed 1
+with the model's depth one byte and 32 bytes smaller and larger, and all
+four runs failed. Windows of 1,024 cycles that start at least 4T after the
+last register write, with the level within the depth, must carry at most
+``BW_BYTES`` plus ``BW_BURST``.
 
 Cover points
 ------------
