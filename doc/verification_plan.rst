@@ -215,7 +215,12 @@ of that cycle. A register value holds from the cycle after its APB access,
 and a ``BW_BURST`` write cuts the level in that cycle before the refill. The
 specification leaves the order within a cycle open. The order we took lets a
 burst use the refill of its own cycle, which is at most ``BW_BYTES`` more
-than the other order allows, and only in that cycle.
+than the other order allows, and only in that cycle. The refill cycle itself
+is pinned only from one side. With the model's refills 16 cycles later the
+check fails on seeds 1 and 3, and with them 12 cycles later it passes, so a
+design that refilled up to 12 cycles early would go unnoticed. A later
+refill only makes a design stingier, and the model passes with its refills
+256 cycles earlier.
 
 The jobs are rebuilt from the bursts of each job slot. A demotion holds
 7,680 bytes less what it has issued, and a background promotion holds its

@@ -147,10 +147,10 @@ struct CapResult {
   int64_t widest_floor_gap = 0;
 };
 
-// The bucket of the migration section. Refills land in cycles reset + 1,024 k and use the BW_BYTES in force
-// then. A BW_BURST write cuts the level to the new depth, but not below what started jobs still hold. Which jobs
-// hold a reservation at a cut is only partly visible at the ports, so the model takes the largest floor the
-// specification allows and keeps the smallest one beside it to tell how often the choice mattered.
+// Refills land in cycles reset + 1,024 k and use the BW_BYTES in force then. A BW_BURST write cuts the level to
+// the new depth, but not below what started jobs still hold. Which jobs hold a reservation at a cut is only
+// partly visible at the ports, so we take the largest floor they could hold and keep the smallest one beside it
+// to tell how often the choice mattered.
 class BucketModel {
  public:
   BucketModel(const std::vector<CapBurst>& bursts_in, const std::vector<CapJob>& jobs_in, const CapWrites& writes_in,
