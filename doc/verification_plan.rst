@@ -180,9 +180,9 @@ page of the write side. The releases free more frames than the prefetch
 holds, so the allocator writes its frame ring, which the hand of a sweep over
 8,192 pages rarely makes it do within the run. Host and far write errors are
 injected at 60 and 200 in 1,000 bursts instead of 30 and 60, because half
-the traffic goes to the read side. The run fails unless every
-kind of fault took effect at least once (host line, frame, far, write-back,
-ring and bitmap writes, and table entries, fills, far beats and near reads).
+the traffic goes to the read side. The run fails unless every kind of fault
+took effect at least once (host line, frame, far, write-back, ring and
+bitmap writes, and table entries, fills, far beats and near reads).
 
 A failed frame or far write can hit a job of any page, so the pages of the
 read side accept what such a job leaves behind (poison on a read, SLVERR on
@@ -199,8 +199,11 @@ a quarantine belong to the write side. Host near errors go by page. A
 migration ``ErrNearSlverr`` without a quarantine can come from a failed
 demotion read or a failed frame write, so we count those together: there
 must be at most one per failed demotion read or frame write, and at most
-``PREEMPT`` fewer. The invariants, the final accounting of both runs and the
-three audits are the same as in the two tests alone. ``make soak`` runs
+``PREEMPT`` fewer. A promotion that has read a damaged far beat reports only
+its stream error, so the frame writes of its job slot are not failed for
+``JOB_TIMEOUT`` cycles after such a read. The invariants and the final
+accounting of both runs are the same as in the two tests alone, and the
+table is audited after the storm and at the end. ``make soak`` runs
 ``corrupt_random`` and ``corrupt_mixed`` on every seed.
 
 Bandwidth cap
