@@ -275,8 +275,8 @@ under the cycle bound.
    * - Scan
      - ``mtc_comp_scan``
      - one 8-byte word. The 4 key bytes at each of its 8 positions are hashed
-       and looked up in 16 banks of 256 entries, and the same positions are
-       inserted. A bank wanted by two positions serves the earliest lookup and
+       and looked up in 16 banks of 256 entries (at the default table size),
+       and the same positions are inserted. A bank wanted by two positions serves the earliest lookup and
        the latest insert, and the other candidates are dropped.
    * - Match finder
      - ``mtc_comp_match``
@@ -291,14 +291,23 @@ under the cycle bound.
 
 Each hash entry holds its key bytes and the 8-bit epoch of its page, so a hit
 is verified at lookup and the table needs no clearing between pages. It is
-cleared once after reset, which takes 256 cycles, and the first page waits
-for that. After that, the scan writes an invalid epoch to one index of every
+cleared once after reset, which takes one cycle per bank entry (256 at the
+default size), and the first page waits for that. After that, the scan writes an invalid epoch to one index of every
 bank in each cycle that it is idle between pages. An epoch comes round again
 after 255 pages, so a page only starts if the last complete scrub pass began
 within the last 253 page starts. A page that runs to its end leaves the scan
 idle for the tail of the match finder and the encoder, about a dozen cycles,
 so only a long run of pages that end early (zero or incompressible pages) can
-reach that limit, and the next page then waits at most 256 cycles.
+reach that limit, and the next page then waits at most one scrub pass.
+
+The table size is the ``HashEntries`` parameter of ``mtc_comp`` and
+``mtc_top``, 4,096 entries by default. A smaller table keeps the 16 banks
+with fewer entries in each, and the bank index then takes fewer bits of the
+same 12-bit hash. Legal sizes are the powers of two from 32 to 4,096 (2 to
+256 entries per bank), and any other value stops elaboration. A smaller table
+finds fewer matches, so the compression ratio drops, while the rate and the
+stream format stay the same. Every test and every figure in this document
+uses the default.
 
 The match finder takes the earliest verified hit of the word at its position
 and extends it 16 bytes a cycle, comparing the source read from the page

@@ -7,7 +7,9 @@
 module mtc_comp
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
-(
+#(
+    parameter int unsigned HashEntries = mtc_comp_pkg::HashEntries
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -206,7 +208,9 @@ module mtc_comp
       .wide_data_o (wide_data)
   );
 
-  mtc_comp_scan u_scan (
+  mtc_comp_scan #(
+      .HashEntries(HashEntries)
+  ) u_scan (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (start),

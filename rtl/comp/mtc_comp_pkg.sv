@@ -21,12 +21,11 @@ package mtc_comp_pkg;
   localparam int unsigned LastMatchStart = PageBytes - 12;
   localparam int unsigned MatchEndLimit = PageBytes - 5;
 
-  // Hash table
+  // Hash table. A smaller table keeps the banks and takes the low index bits of the hash.
   localparam int unsigned HashBanks = 16;
-  localparam int unsigned BankEntries = 256;
+  localparam int unsigned HashEntries = 4096;
   localparam int unsigned BankW = $clog2(HashBanks);
-  localparam int unsigned IndexW = $clog2(BankEntries);
-  localparam int unsigned HashW = BankW + IndexW;
+  localparam int unsigned HashW = $clog2(HashEntries);
   localparam int unsigned EpochW = 8;
   localparam int unsigned KeyW = 32;
 

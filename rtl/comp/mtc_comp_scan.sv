@@ -7,7 +7,9 @@
 module mtc_comp_scan
   import mtc_pkg::*;
   import mtc_comp_pkg::*;
-(
+#(
+    parameter int unsigned HashEntries = mtc_comp_pkg::HashEntries
+) (
     input logic                  clk_i,
     input logic                  rst_ni,
     input logic                  start_i,
@@ -29,6 +31,12 @@ module mtc_comp_scan
 
   localparam int unsigned HashEntryW = $bits(hash_entry_t);
   localparam int unsigned Lanes = WordBytes;
+  localparam int unsigned BankEntries = HashEntries / HashBanks;
+  localparam int unsigned IndexW = $clog2(BankEntries);
+
+  // A power of two from two entries per bank up to the width of the hash
+  localparam bit HashEntriesLegal = (HashEntries >= 2 * HashBanks) &&
+      (HashEntries <= (1 << HashW)) && ((HashEntries & (HashEntries - 1)) == 0);
 
   typedef enum logic [1:0] {
     ScanClear,
@@ -201,11 +209,11 @@ module mtc_comp_scan
       entry.key      = s2_key_q[lane];
       if (lookup_won[lane]) begin
         bank_read[s2_hash_q[lane][BankW-1:0]]       = 1'b1;
-        bank_read_index[s2_hash_q[lane][BankW-1:0]] = s2_hash_q[lane][HashW-1:BankW];
+        bank_read_index[s2_hash_q[lane][BankW-1:0]] = s2_hash_q[lane][BankW+:IndexW];
       end
       if (insert_won[lane]) begin
         bank_write[s2_hash_q[lane][BankW-1:0]]       = 1'b1;
-        bank_write_index[s2_hash_q[lane][BankW-1:0]] = s2_hash_q[lane][HashW-1:BankW];
+        bank_write_index[s2_hash_q[lane][BankW-1:0]] = s2_hash_q[lane][BankW+:IndexW];
         bank_write_entry[s2_hash_q[lane][BankW-1:0]] = entry;
       end
     end
@@ -262,6 +270,7 @@ module mtc_comp_scan
   assign slot_word_o  = s3_word_q;
 
   // Checks
+  `MTC_ASSERT_INIT(hash_entries_legal, HashEntriesLegal)
   `MTC_ASSERT(epoch_never_zero_in_scan, state_q == ScanRun |-> epoch_q != '0, clk_i, rst_ni)
   `MTC_ASSERT(no_start_while_running, start_i |-> state_q != ScanRun, clk_i, rst_ni)
   `MTC_ASSERT(scrub_never_on_insert, scrub |-> !s2_valid_q, clk_i, rst_ni)

@@ -24,3 +24,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/mtc_meta_pkg.sv" -match "*addr*"
 lint_off -rule UNUSEDSIGNAL -file "*/mtc_alloc_*.sv" -match "*cfg_i*"
 // The background flags of the merged near request steer the arbiter only and never leave the block
 lint_off -rule UNUSEDSIGNAL -file "*/mtc_top.sv" -match "*near_req*"
+// Size parameters take their defaults from the package constants of the same name
+lint_off -rule VARHIDDEN -file "*/mtc_comp*.sv" -match "*'HashEntries'*"

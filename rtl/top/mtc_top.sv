@@ -2,7 +2,10 @@
 // every unit sees the synchronized reset only.
 module mtc_top
   import mtc_pkg::*;
-(
+#(
+    // compressor
+    parameter int unsigned HashEntries = mtc_comp_pkg::HashEntries
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -318,7 +321,9 @@ module mtc_top
   );
 
   // Compressor
-  mtc_comp u_comp (
+  mtc_comp #(
+      .HashEntries(HashEntries)
+  ) u_comp (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .line_i      (comp_line),
