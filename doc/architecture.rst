@@ -428,8 +428,7 @@ cycle are found one behind the other, so we keep wide adders off it. The
 window is rotated by the read position rather than indexed once per byte.
 Every stream bound is compared with one of two distances taken once a
 cycle, from the read position to the stored length and to the end of the
-arrived words. The stored length is registered for the same reason, and
-only the start checks read it from the port. The second and third sequences sum small output and stream
+arrived words. The stored length is registered for the same reason. The second and third sequences sum small output and stream
 steps first and then make a single wide add to ``op_q`` and ``ip_q``. When a
 literal extension ends, every 255 byte moves the next token 256 bytes on,
 so the new read position is one add of the extension count and last byte

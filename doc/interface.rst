@@ -391,19 +391,99 @@ with full 32-byte beats; bytes past ``length`` in the last beat are zero. It
 reads ``ceil(length/32)`` beats and ignores the bytes past ``length``.
 
 The decoder accepts a stream when ``LZ4_decompress_safe`` with an output
-capacity of 4,096 bytes would return 4,096 and the CRC matches, with one
-exception: it rejects a zero offset, which liblz4 1.10 accepts. It rejects a zero offset, an offset reaching before the start of the page, a
-literal run or match passing byte 4,096, a read at or past ``length``, a
-violation of the LZ4 end-of-block rules (the last sequence carries literals
-only, the last 5 bytes are literals, and no match starts in the last 12 bytes
-of the page), and a block that ends short of 4,096 bytes.
+capacity of 4,096 bytes would return 4,096 and the CRC matches, with two
+exceptions. It rejects a zero offset, which liblz4 1.10 accepts, and it
+applies check 10 below to every match, where the library lets a short match
+that starts at or below byte 4,064 end in the last 5 bytes once it has left
+its fast loop.
 
-A job reports the first fault it detects. A corrupted stream can therefore
-show as a format error before its CRC has completed. Lines are returned to
-the host only after the whole stream has arrived and its CRC has matched. A
-stream whose CRC matches but which breaks a format rule later (possible only
-when the stored stream was written wrongly) returns the lines decoded before
-the fault and poisons the rest.
+Lines are returned to the host only after the whole stream has arrived and
+its CRC has matched. A stream whose CRC matches but which breaks a format
+rule later (possible only when the stored stream was written wrongly) returns
+the lines decoded before the fault and poisons the rest.
+
+Format errors
+~~~~~~~~~~~~~
+
+The decoder walks the sequences in stream order and stops at the first one
+that breaks a rule, so every sequence before it is decoded and nothing after
+it is looked at. Within that sequence the checks are made in the order of the
+table below, and the first one that fails gives the code. In the table ``L``
+is the stored length, ``op`` the number of bytes decoded before the sequence,
+``n`` its literal count, ``e`` the stream position just past its literals and
+``m = op + n`` the page position where its match starts, all counted from
+0. A length field is
+the run of extension bytes that follows a token length of 15. Every 255 byte
+adds 255 and continues the field, and the first byte below 255 ends it.
+
+.. list-table:: Format checks of one sequence, in order
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - Order
+     - Check
+     - Code
+   * - 1
+     - literal length field, byte by byte: a field byte placed above
+       ``L - 16``, or a byte whose count takes ``op + n`` past 4,096
+     - ``FMT_INPUT_OVER`` or ``FMT_LITERAL_OVER``, whichever byte comes first
+   * - 2
+     - the literals run past the stream (``e > L``)
+     - ``FMT_INPUT_OVER``
+   * - 3
+     - the literals run past the page (``m > 4,096``)
+     - ``FMT_LITERAL_OVER``
+   * - 4
+     - the literals end exactly at ``L``, which makes this the last sequence,
+       and ``m`` is not 4,096
+     - ``FMT_SHORT``
+   * - 5
+     - ``m > 4,084``, or 1 to 7 stream bytes are left after the literals
+     - ``FMT_END_RULE``
+   * - 6
+     - the offset is 0
+     - ``FMT_ZERO_OFFSET``
+   * - 7
+     - the offset is larger than ``m``
+     - ``FMT_OFFSET_RANGE``
+   * - 8
+     - match length field, byte by byte: a field byte placed above
+       ``L - 5``, or a byte whose count takes the match end past 4,096
+     - ``FMT_INPUT_OVER`` or ``FMT_MATCH_OVER``, whichever byte comes first
+   * - 9
+     - the match ends past 4,096
+     - ``FMT_MATCH_OVER``
+   * - 10
+     - the match ends past 4,091
+     - ``FMT_END_RULE``
+
+A field byte above its limit is never counted, and a byte that takes the
+count past 4,096 ends the job at once, even when more field bytes follow.
+Note what the order means where several rules break at once:
+
+* A literal run with no length field that passes both ``L`` and byte 4,096
+  gives ``FMT_INPUT_OVER`` (check 2). One with a length field gives
+  ``FMT_LITERAL_OVER``, because its count already passes 4,096 in check 1.
+* A last literal run that ends at ``L`` but at page byte 4,090 gives
+  ``FMT_SHORT``, not ``FMT_END_RULE``.
+* A zero or out-of-range offset wins over a match that passes 4,096 and over
+  a match length field that runs past ``L - 5``.
+* A match starting past 4,084 gives ``FMT_END_RULE`` whatever its offset.
+
+For example, a stream of the token 0xF0, 17 bytes of 255 and then 16 more
+bytes (``L`` = 34) gives ``FMT_LITERAL_OVER``, because the 17th field byte,
+at position 17, takes the count to 4,350 and sits at or below ``L - 16``.
+With 14 bytes after the field instead (``L`` = 32) that byte lies above
+``L - 16`` and the code is ``FMT_INPUT_OVER``.
+
+Other faults of a stream are found in time, not in stream order. A far
+SLVERR is found when its beat arrives, a CRC mismatch once the last beat has
+arrived, and a format fault when the decoder reaches it, which can be before
+the stream has fully arrived. The job reports the first fault it finds, and
+faults found in the same cycle rank ``JOB_TIMEOUT``, ``FAR_SLVERR``, ``CRC``,
+then the format code. A stream with a correct CRC and no far SLVERR therefore
+always reports the code of the table (unless its job times out first), while
+a corrupted stream can show either its CRC error or a format error.
 
 Memory ports
 ------------
@@ -483,10 +563,10 @@ page, code and syndrome, with a count of entries lost while it was full.
      - CRC
      - stream CRC mismatch
      - QUARANTINED
-   * - 7 to 13, 23
+   * - 7 to 13
      - FMT_*
      - stream format violation (zero offset, offset range, literal overrun,
-       match overrun, input overrun, end rule, short block, length field)
+       match overrun, input overrun, end rule, short block), see Format errors
      - QUARANTINED
    * - 14
      - FAR_SLVERR

@@ -34,12 +34,14 @@ Missed targets
        branches over the whole test list, above the 90% target, with no
        exclusion, and 130 of the 134 cover bins of ``dv/cover/mtc_cover.sv``.
        The cover points count only once the first reset has been released.
-       Four bins are not hit. ``ErrFmtLengthField`` (``cg_errors.cp_decoded``
-       bin 9, ``cp_logged`` bin 22) is never raised. Literal and match length
-       fields of 17 to 3,500 extension bytes, ending inside the stream or
-       running to its stored length, end on ``ErrFmtLiteralOver`` or
-       ``ErrFmtMatchOver``, and the specification does not say which stream
-       must raise it. A host lookup answered as failed (``c_meta_failed``)
+       Four bins were not hit in that run. Two of them belonged to
+       ``ErrFmtLengthField`` (``cg_errors.cp_decoded`` bin 9, ``cp_logged``
+       bin 22). The decoder raised that code only for a stored length of 0
+       or above 3,584 bytes, which the fill checks turn into
+       ``ErrMetaRange`` before any decode, so the code is now reserved and
+       its bins are gone. ``make coverage`` has not been run since, so the
+       figures above still count 134 bins. A host lookup answered as failed
+       (``c_meta_failed``)
        and a migration request told to retry on a lock
        (``cg_retry.cp_migrate.locked``) were not reached by lookups that
        meet ``QUARANTINE`` commands and uncorrectable fills

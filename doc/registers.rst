@@ -378,7 +378,7 @@ are both applied.
      - match past 4,096 bytes
    * - 11
      - ``ErrFmtInputOver``
-     - read at or past the stored length
+     - length field or literals past the stored length
    * - 12
      - ``ErrFmtEndRule``
      - LZ4 end-of-block rule broken
@@ -412,9 +412,10 @@ are both applied.
    * - 22
      - ``ErrHostNearSlverr``
      - near-tier SLVERR on host traffic
-   * - 23
-     - ``ErrFmtLengthField``
-     - LZ4 length field overflow
+
+Code 23 is reserved and never logged. The stream rules behind codes 7 to 13,
+and the code given when one stream breaks several of them, are listed under
+Format errors.
 
 ``SOURCE`` is 0 for the host port, 1 for the metadata unit, 2 for the
 migration engine and 3 for the allocator. The syndrome is the unit's own detail

@@ -194,6 +194,8 @@ every bin that no test hit.
      - top, meta
    * - every decoder error code, offsets 1 to 15 crossing a 16-byte beat, overlapping copies at offset 1
      - decomp
+   * - one sequence breaking several format rules at once, for each precedence of the format checks
+     - decomp
    * - four sequences merged into one beat, each copying bytes produced earlier in that beat or reading the page buffer
      - decomp
    * - far SLVERR on the last beat of a stream, far bit flips

@@ -108,7 +108,7 @@
 #define MTC_ERR_CAPACITY         20u
 #define MTC_ERR_RETIRED          21u
 #define MTC_ERR_HOST_NEAR_SLVERR 22u
-#define MTC_ERR_FMT_LENGTH_FIELD 23u
+/* 23 is reserved */
 
 /* Layout, writable only while the block is disabled */
 #define MTC_PAGE_COUNT     0x080u

@@ -149,11 +149,11 @@ module mtc_cover
 
   covergroup cg_errors @(posedge clk_i);
     cp_logged: coverpoint err_code iff (err_valid) {
-      bins code[] = {[ErrMetaCorrected : ErrFmtLengthField]};
+      bins code[] = {[ErrMetaCorrected : ErrHostNearSlverr]};
     }
     cp_decoded: coverpoint decomp_done.code iff (live && decomp_done.valid) {
       bins clean = {ErrNone};
-      bins code[] = {[ErrCrc : ErrFarSlverr], ErrFmtLengthField};
+      bins code[] = {[ErrCrc : ErrFarSlverr]};
     }
   endgroup
 

@@ -79,9 +79,8 @@ module mtc_decomp_parser
   err_code_e err_q, err_d;
 
   // Stream limits. The stored length is registered, because it heads every
-  // bound compare of the token path and comes from outside the parser. Only
-  // the start checks use the port, and the job reads the register from its
-  // first token on.
+  // bound compare of the token path and comes from outside the parser. The
+  // job reads the register from its first token on.
   logic [ PosW-1:0] start_length;
   logic [ PosW-1:0] length_q;
   logic [WordW-1:0] total_words;
@@ -610,13 +609,11 @@ module mtc_decomp_parser
 
     if (start_i) begin
       emit_extra = 2'd0;
-      state_d = (start_length == '0 || start_length > PosW'(StreamMaxBytes)) ? ParseError
-                                                                              : ParseToken;
-      err_d   = (start_length == '0 || start_length > PosW'(StreamMaxBytes)) ? ErrFmtLengthField
-                                                                              : ErrNone;
-      ip_d = '0;
-      op_d = '0;
-      emit = 1'b0;
+      state_d    = ParseToken;
+      err_d      = ErrNone;
+      ip_d       = '0;
+      op_d       = '0;
+      emit       = 1'b0;
     end else if (stop_i) begin
       state_d = ParseIdle;
       emit    = 1'b0;
@@ -728,4 +725,5 @@ module mtc_decomp_parser
   `MTC_ASSERT(TokenRetired, token_fed |-> progress, clk_i, rst_ni)
   `MTC_ASSERT(FetchCopyTracks, base_word == ip_q[PosW-1:5], clk_i, rst_ni)
   `MTC_ASSERT(ReadInBuffer, read_o |-> read_word_o < StreamBeatW'(StreamBeats), clk_i, rst_ni)
+  `MTC_ASSERT(LengthFitsBuffer, start_i |-> start_length <= PosW'(StreamMaxBytes), clk_i, rst_ni)
 endmodule

@@ -307,6 +307,7 @@ package mtc_pkg;
     ErrCapacity        = 5'd20,
     ErrRetired         = 5'd21,
     ErrHostNearSlverr  = 5'd22,
+    // Reserved, never raised
     ErrFmtLengthField  = 5'd23
   } err_code_e;
 

@@ -609,10 +609,11 @@ class Bench {
     } else if (!job.crc_ok) {
       codes.insert(ErrCrc);
     }
-    if (format_fault || job.format_past_slverr ||
-        (job.input.slverr_beat < 0 && !job.crc_ok && job.ref.code != ErrNone)) {
+    if (format_fault && job.crc_ok && job.input.slverr_beat < 0) {
+      codes.insert(job.ref.code);
+    } else if (format_fault || job.format_past_slverr ||
+               (job.input.slverr_beat < 0 && !job.crc_ok && job.ref.code != ErrNone)) {
       for (uint32_t code = ErrFmtZeroOffset; code <= ErrFmtShort; ++code) codes.insert(code);
-      codes.insert(ErrFmtLengthField);
     }
     return codes;
   }
@@ -1073,6 +1074,62 @@ std::vector<Directed> directed_cases(StreamFactory& factory, SplitMix64& rng) {
     add("one-byte stream", {0x00}, {ErrFmtShort, ErrFmtInputOver});
   }
 
+  {
+    // Several rules broken by one sequence, one case for each precedence of the specification
+    auto run_to = [&](int op, std::vector<uint8_t> tail) {
+      Sequence head = literal_prefix(16);
+      head.offset = 1;
+      head.match = uint32_t(op - 16);
+      std::vector<uint8_t> stream = encode_sequences({head});
+      stream.insert(stream.end(), tail.begin(), tail.end());
+      return stream;
+    };
+    auto with_filler = [&](std::vector<uint8_t> bytes, int count) {
+      std::vector<uint8_t> filler = random_bytes(rng, count);
+      bytes.insert(bytes.end(), filler.begin(), filler.end());
+      return bytes;
+    };
+    add("short literal run past the stored length and 4,096", run_to(4090, with_filler({0xe0}, 5)),
+        {ErrFmtInputOver});
+    add("literal length field past the stored length and 4,096", run_to(4090, with_filler({0xf0, 10}, 20)),
+        {ErrFmtLiteralOver});
+    add("literal run past 4,096 ending inside the stream", run_to(4090, with_filler({0xa0}, 22)),
+        {ErrFmtLiteralOver});
+    add("last literals ending at 4,090", run_to(4080, with_filler({0xa0}, 10)), {ErrFmtShort});
+    add("zero offset on a match starting at 4,086", run_to(4086, with_filler({0x00, 0, 0}, 8)), {ErrFmtEndRule});
+
+    std::vector<Sequence> sequences = {literal_prefix(16)};
+    sequences[0].offset = 16;
+    sequences[0].match = 84;
+    Sequence zero = literal_prefix(4);
+    zero.match = 4000;
+    sequences.push_back(zero);
+    sequences.push_back(literal_prefix(20));
+    add("zero offset on a match past 4,096", encode_sequences(sequences), {ErrFmtZeroOffset});
+
+    std::vector<uint8_t> stream = with_filler({0x4f}, 4);
+    stream.insert(stream.end(), {50, 0});
+    stream.insert(stream.end(), 10, 255);
+    add("offset before byte 0 with a match length field past the stored length", stream, {ErrFmtOffsetRange});
+
+    stream = with_filler({0x8f}, 8);
+    stream.insert(stream.end(), {8, 0});
+    stream.insert(stream.end(), 17, 255);
+    add("match length field past 4,096 inside the stream", with_filler(stream, 100), {ErrFmtMatchOver});
+    stream = with_filler({0x8f}, 8);
+    stream.insert(stream.end(), {8, 0});
+    stream.insert(stream.end(), 8, 255);
+    add("match length field past the stored length below 4,096", stream, {ErrFmtInputOver});
+
+    // A literal length field that passes 4,096 on its 17th byte, placed at L-17, L-16 or L-15
+    for (int after : {16, 15, 14}) {
+      stream = {0xf0};
+      stream.insert(stream.end(), 17, 255);
+      add("literal length field passing 4,096 with " + std::to_string(after) + " bytes after it",
+          with_filler(stream, after), {after >= 15 ? ErrFmtLiteralOver : ErrFmtInputOver});
+    }
+  }
+
   // CRC and far errors on good streams
   for (int k = 0; k < 3; ++k) {
     auto [page, stream] = factory.fitting(rng.below(uint32_t(factory.pages().size())), k ? 9 : 0);
@@ -1107,6 +1164,8 @@ std::vector<Directed> directed_cases(StreamFactory& factory, SplitMix64& rng) {
     if ((good || faulted) ? ref.code != ErrNone : !d.codes.count(ref.code)) {
       std::printf("bench error: case %s decodes to %s in the reference\n", d.name.c_str(), err_name(ref.code));
       d.name = "BENCH ERROR " + d.name;
+    } else if (!good && !faulted) {
+      d.codes = {ref.code};
     }
   }
   return cases;

@@ -20,13 +20,12 @@ const char* err_name(uint32_t code) {
     case ErrFarSlverr: return "ErrFarSlverr";
     case 15: return "ErrNearSlverr";
     case ErrJobTimeout: return "ErrJobTimeout";
-    case ErrFmtLengthField: return "ErrFmtLengthField";
     default: return "unexpected code";
   }
 }
 
 bool is_format_error(uint32_t code) {
-  return (code >= ErrFmtZeroOffset && code <= ErrFmtShort) || code == ErrFmtLengthField;
+  return code >= ErrFmtZeroOffset && code <= ErrFmtShort;
 }
 
 namespace {
@@ -63,61 +62,60 @@ RefDecode ref_decode(const uint8_t* src, int length, int unreadable_from) {
 
   if (length <= 0) return fail(ErrFmtInputOver);
 
+  // Each sequence is checked in stream order, and its first broken rule is the fault
   while (true) {
     uint8_t token = in.at(ip++);
     if (in.far_error) return fail(ErrFarSlverr);
     int literals = token >> 4;
 
-    // Literal length
+    // Literal length field, every byte at or below L-16. The count is checked
+    // against the page byte by byte, so a field can fault before its end.
     if (literals == 15) {
-      if (ip >= length - 15) return fail(ErrFmtInputOver);
       uint8_t extra;
       do {
+        if (ip > length - 16) return fail(ErrFmtInputOver);
         extra = in.at(ip++);
         if (in.far_error) return fail(ErrFarSlverr);
         literals += extra;
-        if (ip > length - 15) return fail(ErrFmtInputOver);
+        if (op + literals > kPageBytes) return fail(ErrFmtLiteralOver);
       } while (extra == 255);
     }
 
-    // Literals, or the last sequence when they reach the end rules
-    int literal_end = op + literals;
-    if (literal_end > kPageBytes - kMatchLimit || ip + literals > length - (2 + 1 + kLastLiterals)) {
-      if (ip + literals > length) return fail(ErrFmtInputOver);
-      if (ip + literals != length) return fail(ErrFmtEndRule);
-      if (literal_end > kPageBytes) return fail(ErrFmtLiteralOver);
-      for (int i = 0; i < literals; ++i) {
-        if (ip >= unreadable_from) return fail(ErrFarSlverr);
-        result.out[op++] = src[ip++];
-      }
-      break;
-    }
+    // Literal run. One that ends exactly at L is the last sequence.
+    int literal_end = ip + literals;
+    int match_start = op + literals;
+    if (literal_end > length) return fail(ErrFmtInputOver);
+    if (match_start > kPageBytes) return fail(ErrFmtLiteralOver);
+    bool last = literal_end == length;
+    if (!last && (match_start > kPageBytes - kMatchLimit || length - literal_end < 8)) return fail(ErrFmtEndRule);
     for (int i = 0; i < literals; ++i) {
       if (ip >= unreadable_from) return fail(ErrFarSlverr);
       result.out[op++] = src[ip++];
     }
+    if (last) break;
 
-    // Offset and match length
+    // Offset
     int offset = in.at(ip) | (in.at(ip + 1) << 8);
     ip += 2;
     if (in.far_error) return fail(ErrFarSlverr);
-    int match = token & 15;
-    if (match == 15) {
-      uint8_t extra;
-      do {
-        extra = in.at(ip++);
-        if (in.far_error) return fail(ErrFarSlverr);
-        match += extra;
-        if (ip > length - kLastLiterals + 1) return fail(ErrFmtInputOver);
-      } while (extra == 255);
-    }
-    match += kMinMatch;
-
     if (offset == 0) return fail(ErrFmtZeroOffset);
     if (offset > op) return fail(ErrFmtOffsetRange);
-    if (op + match > kPageBytes) return fail(ErrFmtMatchOver);
-    if (op + match > kPageBytes - kLastLiterals) return fail(ErrFmtEndRule);
-    for (int i = 0; i < match; ++i, ++op) result.out[op] = result.out[op - offset];
+
+    // Match length field, every byte at or below L-5 and checked against the page byte by byte
+    int match_end = op + (token & 15) + kMinMatch;
+    if ((token & 15) == 15) {
+      uint8_t extra;
+      do {
+        if (ip > length - kLastLiterals) return fail(ErrFmtInputOver);
+        extra = in.at(ip++);
+        if (in.far_error) return fail(ErrFarSlverr);
+        match_end += extra;
+        if (match_end > kPageBytes) return fail(ErrFmtMatchOver);
+      } while (extra == 255);
+    }
+    if (match_end > kPageBytes) return fail(ErrFmtMatchOver);
+    if (match_end > kPageBytes - kLastLiterals) return fail(ErrFmtEndRule);
+    for (; op < match_end; ++op) result.out[op] = result.out[op - offset];
     result.sequences++;
   }
 

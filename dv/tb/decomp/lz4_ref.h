@@ -19,7 +19,6 @@ enum ErrCode : uint32_t {
   ErrFmtShort = 13,
   ErrFarSlverr = 14,
   ErrJobTimeout = 16,
-  ErrFmtLengthField = 23,
 };
 
 const char* err_name(uint32_t code);
@@ -36,7 +35,9 @@ struct RefDecode {
 
 // Decodes as LZ4_decompress_safe does at 4,096 bytes of capacity, except that
 // a zero offset is a fault. A read at or past unreadable_from (a far SLVERR
-// beat) is a fault of its own.
+// beat) is a fault of its own. Where one sequence breaks several rules, the
+// code is the first in the order of the interface specification (Far-tier
+// streams, Format errors).
 RefDecode ref_decode(const uint8_t* src, int length, int unreadable_from = 1 << 30);
 
 // Sequence-level stream writer for crafted streams

@@ -14,7 +14,7 @@ constexpr unsigned kSourceMigrate = 3;
 unsigned source_of(uint8_t id) { return id >> 6; }
 
 bool format_code(unsigned code) {
-  return (code >= MTC_ERR_FMT_ZERO_OFFSET && code <= MTC_ERR_FMT_SHORT) || code == MTC_ERR_FMT_LENGTH_FIELD;
+  return code >= MTC_ERR_FMT_ZERO_OFFSET && code <= MTC_ERR_FMT_SHORT;
 }
 
 bool same_entry(const Entry128& a, const Entry128& b) { return a.lo == b.lo && a.hi == b.hi; }

@@ -129,7 +129,7 @@ TOP_TEST(fmt_short_length) {
   const std::set<unsigned> format_codes = {MTC_ERR_FMT_ZERO_OFFSET, MTC_ERR_FMT_OFFSET_RANGE,
                                            MTC_ERR_FMT_LITERAL_OVER, MTC_ERR_FMT_MATCH_OVER,
                                            MTC_ERR_FMT_INPUT_OVER, MTC_ERR_FMT_END_RULE,
-                                           MTC_ERR_FMT_SHORT, MTC_ERR_FMT_LENGTH_FIELD};
+                                           MTC_ERR_FMT_SHORT};
 
   // Legal sequences that stop at 3,020 and at 4,095 bytes
   cases.push_back(Case{
@@ -214,7 +214,7 @@ TOP_TEST(fmt_short_length) {
   bench.start();
   bench.host.config.rready_percent = 100;
 
-  unsigned short_seen = 0, length_field_seen = 0;
+  unsigned short_seen = 0;
   for (auto& entry : cases) {
     uint32_t format_before = read_counter(bench, MTC_CNT_FMT);
     auto read = line_read(1, entry.page, 0, 64);
@@ -236,7 +236,6 @@ TOP_TEST(fmt_short_length) {
     TB_CHECK(read_counter(bench, MTC_CNT_FMT) == format_before + 1, "%s: FMT counter did not count the error",
              entry.name);
     short_seen += log[0].code == MTC_ERR_FMT_SHORT;
-    length_field_seen += log[0].code == MTC_ERR_FMT_LENGTH_FIELD;
     tb_note("fmt_short_length: %s (%zu bytes): code %u, %u poisoned lines, liblz4 decodes %u bytes", entry.name,
             entry.stream.size(), log[0].code, read->poisoned_beats(), entry.good_bytes);
 
@@ -247,8 +246,7 @@ TOP_TEST(fmt_short_length) {
     TB_CHECK(again->rpoison[0], "%s: page answers after the error", entry.name);
   }
   TB_CHECK(bench.apb_read(MTC_IRQ_STATUS) & MTC_IRQ_FMT, "FMT interrupt status not raised");
-  tb_note("fmt_short_length: %zu streams, %u ended on ErrFmtShort and %u on ErrFmtLengthField", cases.size(),
-          short_seen, length_field_seen);
+  tb_note("fmt_short_length: %zu streams, %u ended on ErrFmtShort", cases.size(), short_seen);
   print_stats(bench, "fmt_short_length");
   bench.audit();
 }

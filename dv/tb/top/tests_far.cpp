@@ -226,8 +226,7 @@ TOP_TEST(far_bitflip) {
   // A flip can break the format before the CRC is complete, so either code is right
   std::set<uint64_t> logged;
   for (auto& entry : log) {
-    bool format = (entry.code >= MTC_ERR_FMT_ZERO_OFFSET && entry.code <= MTC_ERR_FMT_SHORT) ||
-                  entry.code == MTC_ERR_FMT_LENGTH_FIELD;
+    bool format = entry.code >= MTC_ERR_FMT_ZERO_OFFSET && entry.code <= MTC_ERR_FMT_SHORT;
     if ((entry.code == MTC_ERR_CRC || format) && entry.quarantined) logged.insert(entry.page);
   }
   unsigned caught = counters[MTC_CNT_CRC] + counters[MTC_CNT_FMT];
