@@ -599,6 +599,15 @@ page, code and syndrome, with a count of entries lost while it was full.
      - near SLVERR on host traffic
      - none, the beat is poisoned or the write answers SLVERR
 
+A host read gives one ``HOST_NEAR_SLVERR`` report however many of its lines
+the near tier answers with SLVERR. The report is made at the first failed
+line and carries the page of the read, with ``QUARANTINED`` clear and a zero
+syndrome, and it counts once in the ``NEAR_SLVERR`` counter. Every beat of a
+failed line is poisoned, and the other lines of the read return their data
+with OKAY. For example, a 64-line read with near SLVERR on lines 3, 17 and 40
+logs one entry and returns three poisoned beats, while two reads that each
+meet failed lines log one entry each.
+
 Requests that meet
 ------------------
 

@@ -188,12 +188,6 @@ Open weaknesses
        at most three times in a row there, and the table region that fails
        for good is left to ``top_meta_wb_slverr``. ``make soak`` does not run
        the write-response test.
-   * - Host near SLVERR reports
-     - The specification does not say whether a host read with several
-       failed lines gives one ``ErrHostNearSlverr`` report or one per line.
-       The design gives one per read (6 reports for 10 failed lines on seed
-       2 of ``top_corrupt_random``), and the test accepts anything from one
-       per read to one per failed line.
    * - Far-page latency margin
      - The last line of an ``LZ4_compress_default`` page returns its first
        beat at most 410 cycles after AR with a metadata miss (median 408)

@@ -411,7 +411,7 @@ are both applied.
      - frame or slot retired after a failed or missing write response
    * - 22
      - ``ErrHostNearSlverr``
-     - near-tier SLVERR on host traffic
+     - near-tier SLVERR on host traffic, one entry per host read
 
 Code 23 is reserved and never logged. The stream rules behind codes 7 to 13,
 and the code given when one stream breaks several of them, are listed under
@@ -420,6 +420,8 @@ Format errors.
 ``SOURCE`` is 0 for the host port, 1 for the metadata unit, 2 for the
 migration engine and 3 for the allocator. The syndrome is the unit's own detail
 (the SECDED syndrome for metadata errors, the slot index for allocator faults).
+Host reports carry a zero syndrome. A host read whose lines fail on the near
+tier is logged once, with the page of the read, at its first failed line.
 
 Interrupts
 ----------

@@ -293,6 +293,10 @@ models.
      - every line from the first one not decoded is poisoned, one log entry with a format code (``ErrFmtShort`` for the short blocks), page QUARANTINED
    * - demotions of a class whose two slots are taken, then a release of one of them
      - ``EMPTY_RING`` with the pages NEAR and their frames kept, then exactly one demotion
+   * - host reads of 24 to 64 lines with near SLVERR on 2 to 24 of their lines, alone and two at a time
+     - exactly the failed lines poisoned, one ``ErrHostNearSlverr`` entry per read with its page, source host, zero syndrome and no quarantine, the counter up by one per read
+   * - 24 failed single-line host reads and 24 failed single-line host writes answered back to back
+     - every failed read logged once and every failed write at least once
 
 Targets
 -------

@@ -621,9 +621,7 @@ void CorruptionRun::check_totals() {
   TB_CHECK(unreported <= counters[MTC_CNT_PREEMPT], "%u one-shot far faults went unreported with %u preemptions",
            unreported, counters[MTC_CNT_PREEMPT]);
 
-  // Near SLVERR on host reads poisons exactly the failed line. The specification does not say whether a read
-  // with two failed lines reports once or twice, so each read with poison must give between one report and one
-  // per failed line.
+  // Near SLVERR on host reads poisons exactly the failed line, and a read with failed lines reports once
   std::set<uint64_t> slverr_pages(host_slverr_pages.begin(), host_slverr_pages.end());
   std::map<uint64_t, unsigned> poisoned_lines, poisoned_reads, reports;
   unsigned host_injected = 0, host_reports = 0;
@@ -650,7 +648,7 @@ void CorruptionRun::check_totals() {
     unsigned injected = host_slverr_by_page.count(page) ? host_slverr_by_page[page] : 0;
     TB_CHECK(poisoned_lines[page] == injected, "page %#llx: %u lines of host reads poisoned for %u near SLVERR beats",
              (unsigned long long)page, poisoned_lines[page], injected);
-    TB_CHECK(reports[page] >= poisoned_reads[page] && reports[page] <= injected,
+    TB_CHECK(reports[page] == poisoned_reads[page],
              "page %#llx: %u HOST_NEAR_SLVERR reports for %u near SLVERR beats in %u reads", (unsigned long long)page,
              reports[page], injected, poisoned_reads[page]);
   }
