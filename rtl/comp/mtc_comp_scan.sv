@@ -38,8 +38,8 @@ module mtc_comp_scan
   localparam bit HashEntriesLegal = (HashEntries >= 2 * HashBanks) &&
       (HashEntries <= (1 << HashW)) && ((HashEntries & (HashEntries - 1)) == 0);
 
-  // Verilator reports the elaboration error as a warning, which the benches do not stop
-  // on, so the initial assertion below repeats the check at time zero
+  // The bench builds report this elaboration error only as a warning and go on, so the
+  // initial assertion below repeats the check at time zero
   if (!HashEntriesLegal) begin : g_illegal_size
     $error("HashEntries must be a power of two from 32 to 4,096");
   end
