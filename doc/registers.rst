@@ -411,7 +411,7 @@ are both applied.
      - frame or slot retired after a failed or missing write response
    * - 22
      - ``ErrHostNearSlverr``
-     - near-tier SLVERR on host traffic, one entry per host read
+     - near-tier SLVERR on host traffic, logged once per failed read
 
 Code 23 is reserved and never logged. The stream rules behind codes 7 to 13,
 and the code given when one stream breaks several of them, are listed under
