@@ -34,17 +34,15 @@ Missed targets
        branches over the whole test list, above the 90% target, with no
        exclusion, and 130 of the 134 cover bins of ``dv/cover/mtc_cover.sv``.
        The cover points count only once the first reset has been released.
-       Two bins are not hit. ``ErrFmtLengthField`` (``cg_errors.cp_decoded``
-       bin 9, ``cp_logged`` bin 22) is never raised. Literal and match length
-       fields of 17 to 3,500 extension bytes, ending inside the stream or
-       running to its stored length, end on ``ErrFmtLiteralOver`` or
-       ``ErrFmtMatchOver``, and the specification does not say which stream
-       must raise it. The other two bins of that run, a host lookup answered
-       Failed (``c_meta_failed``) and a migration request told to retry on a
-       lock (``cg_retry.cp_migrate.locked``), cannot be reached (Interface
-       specification, Metadata answers) and have been removed, so the
-       figures above are from the list of 134 bins. ``make coverage`` has not
-       been run on the 132 that remain. The bins count in order of the
+       Four bins were not hit in that run, and all four have since been
+       removed. ``ErrFmtLengthField`` (``cg_errors.cp_decoded`` bin 9,
+       ``cp_logged`` bin 22) was raised only for a stored length of 0 or
+       above 3,584 bytes, which the fill checks turn into ``ErrMetaRange``
+       before any decode, so the code is now reserved. A host lookup
+       answered Failed (``c_meta_failed``) and a migration request told to
+       retry on a lock (``cg_retry.cp_migrate.locked``) cannot be reached
+       (Interface specification, Metadata answers). The figures above are
+       from the list of 134 bins. The bins count in order of the
        values they list.
 
 Failing tests
@@ -194,12 +192,6 @@ Open weaknesses
        such a job reports, so the mixed run leaves alone the frame writes of
        a job slot for ``JOB_TIMEOUT`` cycles after it read a damaged beat (5
        to 8 writes a seed), and this case is not checked.
-   * - Host near SLVERR reports
-     - The specification does not say whether a host read with several
-       failed lines gives one ``ErrHostNearSlverr`` report or one per line.
-       The design gives one per read (6 reports for 10 failed lines on seed
-       2 of ``top_corrupt_random``), and the test accepts anything from one
-       per read to one per failed line.
    * - Far-page latency margin
      - The last line of an ``LZ4_compress_default`` page returns its first
        beat at most 410 cycles after AR with a metadata miss (median 408)

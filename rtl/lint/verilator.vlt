@@ -29,3 +29,4 @@ lint_off -rule VARHIDDEN -file "*/mtc_host*.sv"
 lint_off -rule VARHIDDEN -file "*/mtc_meta*.sv"
 lint_off -rule VARHIDDEN -file "*/mtc_ctrl*.sv"
 lint_off -rule VARHIDDEN -file "*/mtc_top.sv"
+lint_off -rule VARHIDDEN -file "*/mtc_comp*.sv" -match "*'HashEntries'*"

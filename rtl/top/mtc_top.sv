@@ -17,7 +17,10 @@ module mtc_top
     parameter int unsigned LockEntries = mtc_meta_pkg::LockEntries,
 
     // control unit
-    parameter int unsigned ErrLogEntries = mtc_pkg::ErrLogEntries
+    parameter int unsigned ErrLogEntries = mtc_pkg::ErrLogEntries,
+
+    // compressor
+    parameter int unsigned HashEntries = mtc_comp_pkg::HashEntries
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -345,7 +348,9 @@ module mtc_top
   );
 
   // Compressor
-  mtc_comp u_comp (
+  mtc_comp #(
+      .HashEntries(HashEntries)
+  ) u_comp (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .line_i      (comp_line),
