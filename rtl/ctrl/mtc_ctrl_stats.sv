@@ -47,7 +47,7 @@ module mtc_ctrl_stats
       ErrMetaUncorrected, ErrMetaRange: hit[ClassMetaUncorr] = 1'b1;
       ErrCrc: hit[ClassCrc] = 1'b1;
       ErrFmtZeroOffset, ErrFmtOffsetRange, ErrFmtLiteralOver, ErrFmtMatchOver,
-      ErrFmtInputOver, ErrFmtEndRule, ErrFmtShort, ErrFmtLengthField:
+      ErrFmtInputOver, ErrFmtEndRule, ErrFmtShort:
       hit[ClassFmt] = 1'b1;
       ErrNearSlverr, ErrHostNearSlverr, ErrMetaFillSlverr, ErrMetaWbSlverr:
       hit[ClassNearSlverr] = 1'b1;

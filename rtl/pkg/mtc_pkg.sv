@@ -306,9 +306,7 @@ package mtc_pkg;
     ErrAllocRange      = 5'd19,
     ErrCapacity        = 5'd20,
     ErrRetired         = 5'd21,
-    ErrHostNearSlverr  = 5'd22,
-    // Reserved, never raised
-    ErrFmtLengthField  = 5'd23
+    ErrHostNearSlverr  = 5'd22
   } err_code_e;
 
   typedef enum logic [1:0] {

@@ -5,7 +5,7 @@
 namespace {
 
 bool format_error(unsigned code) {
-  return (code >= MTC_ERR_FMT_ZERO_OFFSET && code <= MTC_ERR_FMT_SHORT) || code == MTC_ERR_FMT_LENGTH_FIELD;
+  return (code >= MTC_ERR_FMT_ZERO_OFFSET && code <= MTC_ERR_FMT_SHORT);
 }
 
 class MixedRun {
