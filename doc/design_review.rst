@@ -749,3 +749,46 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
      - none
      - No change.
      - ``top_review4_page_count_change``
+
+Registered grants and replays, save guard and zero fill turns
+-------------------------------------------------------------
+
+The next changes were reviewed from the documents and the RTL: the host
+port's registered replay, its registered forwarded lines and the staged line
+compare shared by both trackers, the near-port arbiter's registered grants
+with the cut-in of a fresh host read, the slot-back count of the dry page
+table, the save guard with ``STATUS.JOBS_BUSY``, and the turn order of zero
+fills. We worked cases cycle by cycle where requests meet on one page, line
+or grant, and only the cases that failed have a row. Their tests are
+top-level tests checked against the reference model and the architecture
+document. The arbiter test watches the four source requests through a probe
+bound into ``mtc_top`` (``dv/tb/top/near_source_probe.sv``), because the
+near port alone does not show whether the host was waiting a cycle earlier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R7-1
+     - Single-line reads of cold ZERO pages, each a metadata miss, are mixed
+       with reads of warm NEAR pages, and near ARREADY stays high. When a
+       metadata AR is taken in a cycle where no other source asks, the next
+       grant rests on metadata. If metadata asks again in the next cycle
+       together with a host read that was not waiting before, the host read
+       is granted and metadata leaves a cycle later. Seed 1 meets this in 230
+       cycles, and the host wins in all 230. The architecture document
+       (section Near port sharing) lets a fresh host read cut in only when
+       the registered grant is not metadata. In ``mtc_near_arb_pick`` the
+       cut-in flag ``host_first_d`` only checks ``waiting[NearSrcMeta]``,
+       which leaves out a metadata request taken in the same cycle, so a
+       grant parked on metadata is not protected.
+     - minor
+     - Open. Clearing ``host_first_d`` whenever ``grant_d`` is metadata
+       would match the document, and ``FreshHostServed`` needs the same
+       condition.
+     - ``top_arbiter_parked_meta``

@@ -53,8 +53,19 @@ Missed targets
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is marked known, and no proof of
-``dv/formal/proofs.list``.
+The tests below are marked known in ``dv/tests.list``. No proof of
+``dv/formal/proofs.list`` is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top_arbiter_parked_meta``
+     - A fresh host read takes the near AR channel from a grant parked on
+       metadata while metadata asks again in the same cycle, so the
+       metadata fill leaves a cycle late (design review R7-1). Not fixed.
 
 Failing timing paths
 --------------------
