@@ -1,0 +1,77 @@
+#include <lz4.h>
+
+#include "mtc_regs.h"
+#include "tests.h"
+
+namespace {
+
+// A few NEAR, ZERO and FAR pages, so that most requests meet another on one page or line
+std::vector<uint64_t> crowded_pages(Bench& bench, unsigned near_pages, unsigned zero_pages, unsigned far_pages) {
+  std::vector<uint64_t> pages;
+  for (unsigned i = 0; i < near_pages; i++) {
+    bench.preload_near(i, random_page(bench.rng));
+    pages.push_back(i);
+  }
+  for (unsigned i = 0; i < zero_pages; i++) {
+    bench.preload_zero(32 + i);
+    pages.push_back(32 + i);
+  }
+  unsigned loaded = 0;
+  for (auto& page : corpus_pages()) {
+    if (loaded == far_pages) break;
+    if (page.kind != PageClass::Elf && page.kind != PageClass::Python) continue;
+    auto bytes = std::make_shared<PageBytes>(page.bytes);
+    std::vector<char> out(4200);
+    int length = LZ4_compress_default(reinterpret_cast<const char*>(bytes->data()), out.data(), 4096, 4200);
+    if (length <= 0 || length > int(kStreamMax)) continue;
+    bench.preload_far(48 + loaded, bytes);
+    pages.push_back(48 + loaded);
+    loaded++;
+  }
+  return pages;
+}
+
+}  // namespace
+
+// Reads and writes of many IDs crowd onto a few pages and lines, with a short and uneven near latency, so that
+// trackers finish, free and are taken again while the AR and AW stages wait
+TOP_TEST(host_staging_crowd) {
+  bench.model.layout.page_count = 64;
+  bench.model.layout.frame_count = 48;
+  bench.clear_table();
+  auto pages = crowded_pages(bench, unsigned(bench.args.num("near_pages", 3)), unsigned(bench.args.num("zero_pages", 2)),
+                             unsigned(bench.args.num("far_pages", 2)));
+  bench.near.config.latency_min = unsigned(bench.args.num("near_min", 2));
+  bench.near.config.latency_max = unsigned(bench.args.num("near_max", 24));
+  bench.near.config.ready_percent = unsigned(bench.args.num("near_ready", 70));
+  bench.far.config.latency_min = 10;
+  bench.far.config.latency_max = 60;
+  bench.start(bench.args.num("migrate", 0) != 0);
+  if (bench.args.num("migrate", 0) != 0) {
+    bench.apb_write(MTC_LOW_WATERMARK, 60);
+    bench.apb_write(MTC_HIGH_WATERMARK, 20);
+    bench.apb_write(MTC_SWEEP_INTERVAL, 2);
+    bench.apb_write(MTC_BW_BYTES, 0x10000);
+  }
+  bench.host.config.valid_percent = unsigned(bench.args.num("valid", 100));
+  bench.host.config.rready_percent = unsigned(bench.args.num("rready", 90));
+  bench.host.config.bready_percent = unsigned(bench.args.num("bready", 90));
+
+  TrafficOptions options;
+  options.write_percent = unsigned(bench.args.num("write_percent", 50));
+  options.ids = unsigned(bench.args.num("ids", 6));
+  options.max_len = unsigned(bench.args.num("max_len", 7));
+  options.narrow_percent = 40;
+  unsigned count = unsigned(bench.args.num("count", 3000));
+  for (unsigned i = 0; i < count; i++) {
+    bench.host.push(random_txn(bench.rng, pages[bench.rng.below(unsigned(pages.size()))], options));
+    if (i % 200 == 199) bench.run(bench.rng.below(100));
+  }
+  bench.drain(800000);
+  if (bench.args.num("migrate", 0) != 0) {
+    bench.enable(true, false);
+    bench.run(20000);
+  }
+  print_stats(bench, "host_staging_crowd");
+  bench.audit();
+}
