@@ -310,12 +310,15 @@ Open weaknesses
        host port's registered configuration and late hazard release, and the
        settled prefetch level. They found one fault, in the planned reset order
        (R6-7), which is fixed by the save guard. The review did not test the cycle in which a ``CTRL`` write
-       reaches the host port, because the specification does not give it. The
-       host port's registered replays and forwarded lines and its staged line
-       compare, the
-       near-port arbiter's registered grants, the slot-back count of the dry
-       page table, the save guard and the turn order of zero fills came later
-       and have not been reviewed.
+       reaches the host port, because the specification does not give it.
+       Row R7-1 comes from the review of the host port's registered replays
+       and forwarded lines and its staged line compare, the near-port
+       arbiter's registered grants, the slot-back count of the dry page
+       table, the save guard and the turn order of zero fills. It found one
+       fault, a fresh host read that cuts in on a near AR grant parked on
+       metadata, which is open. That review did not test host requests that
+       are still in flight when ``ENABLE`` is cleared for a planned reset.
+       Their lookups can still start demand jobs while ``ENABLE`` is clear.
    * - Allocator slot proof run time
      - The slot rule and the invariant on the watched slot's holders are
        proved unbounded by k-induction over 1 step with smtbmc bitwuzla, in
