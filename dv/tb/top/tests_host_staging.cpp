@@ -1,6 +1,9 @@
 #include <lz4.h>
 
+#include <set>
+
 #include "mtc_regs.h"
+#include "races.h"
 #include "tests.h"
 
 namespace {
@@ -41,6 +44,13 @@ TOP_TEST(host_staging_crowd) {
   bench.clear_table();
   auto pages = crowded_pages(bench, unsigned(bench.args.num("near_pages", 3)), unsigned(bench.args.num("zero_pages", 2)),
                              unsigned(bench.args.num("far_pages", 2)));
+  if (bench.args.num("far_may_fail", 0) != 0) {
+    for (uint64_t page : pages) {
+      if (page < 48) continue;
+      bench.model.page(page).may_error = true;
+      bench.model.page(page).quarantine_on_error = false;
+    }
+  }
   bench.near.config.latency_min = unsigned(bench.args.num("near_min", 2));
   bench.near.config.latency_max = unsigned(bench.args.num("near_max", 24));
   bench.near.config.ready_percent = unsigned(bench.args.num("near_ready", 70));
@@ -73,5 +83,61 @@ TOP_TEST(host_staging_crowd) {
     bench.run(20000);
   }
   print_stats(bench, "host_staging_crowd");
+  std::set<unsigned> allowed;
+  if (bench.args.num("far_may_fail", 0) != 0) allowed.insert(MTC_ERR_JOB_TIMEOUT);
+  expect_log_codes(bench, "host_staging_crowd", allowed);
   bench.audit();
+}
+
+// The crowd of the test above on FAR pages whose demand jobs may run out of JOB_TIMEOUT. A timed-out read ends
+// poisoned and the page stays FAR, but no frame or slot may be freed twice or handed out twice.
+TOP_TEST(host_staging_timeouts) {
+  bench.model.layout.page_count = 64;
+  bench.model.layout.frame_count = 48;
+  bench.clear_table();
+  auto pages = crowded_pages(bench, unsigned(bench.args.num("near_pages", 2)), unsigned(bench.args.num("zero_pages", 0)),
+                             unsigned(bench.args.num("far_pages", 6)));
+  for (uint64_t page : pages) {
+    if (page < 48) continue;
+    bench.model.page(page).may_error = true;
+    bench.model.page(page).quarantine_on_error = false;
+  }
+  bench.near.config.latency_min = unsigned(bench.args.num("near_min", 2));
+  bench.near.config.latency_max = unsigned(bench.args.num("near_max", 24));
+  bench.near.config.ready_percent = unsigned(bench.args.num("near_ready", 70));
+  bench.far.config.latency_min = 10;
+  bench.far.config.latency_max = 60;
+  bool migrate = bench.args.num("migrate", 0) != 0;
+  bench.start(migrate);
+  if (migrate) {
+    bench.apb_write(MTC_LOW_WATERMARK, 60);
+    bench.apb_write(MTC_HIGH_WATERMARK, 20);
+    bench.apb_write(MTC_SWEEP_INTERVAL, 2);
+    bench.apb_write(MTC_BW_BYTES, 0x10000);
+  }
+  bench.host.config.valid_percent = 100;
+
+  TrafficOptions options;
+  options.write_percent = unsigned(bench.args.num("write_percent", 0));
+  options.ids = unsigned(bench.args.num("ids", 6));
+  options.max_len = unsigned(bench.args.num("max_len", 7));
+  unsigned count = unsigned(bench.args.num("count", 400));
+  for (unsigned i = 0; i < count; i++) {
+    bench.host.push(random_txn(bench.rng, pages[bench.rng.below(unsigned(pages.size()))], options));
+    if (i % 100 == 99) bench.run(bench.rng.below(100));
+  }
+  bench.drain(800000);
+  if (migrate) {
+    bench.enable(true, false);
+    bench.run(20000);
+  }
+  print_stats(bench, "host_staging_timeouts");
+  auto counters = bench.read_counters();
+  tb_note("host_staging_timeouts: JOB_TIMEOUT %u, ALLOC_FAULT %u, RETIRED %u, NEAR_SLVERR %u", counters[MTC_CNT_JOB_TIMEOUT],
+          counters[MTC_CNT_ALLOC_FAULT], counters[MTC_CNT_RETIRED], counters[MTC_CNT_NEAR_SLVERR]);
+  TB_CHECK(counters[MTC_CNT_ALLOC_FAULT] == 0 && counters[MTC_CNT_RETIRED] == 0 && counters[MTC_CNT_NEAR_SLVERR] == 0,
+           "the allocator or the near tier reported faults after jobs timed out");
+  unsigned timeouts = 0;
+  expect_log_codes(bench, "host_staging_timeouts", {MTC_ERR_JOB_TIMEOUT}, &timeouts);
+  tb_note("host_staging_timeouts: %u JOB_TIMEOUT reports", timeouts);
 }
