@@ -759,7 +759,8 @@ compare shared by both trackers, the near-port arbiter's registered grants
 with the cut-in of a fresh host read, the slot-back count of the dry page
 table, the save guard with ``STATUS.JOBS_BUSY``, and the turn order of zero
 fills. We worked cases cycle by cycle where requests meet on one page, line
-or grant, and only the cases that failed have a row. Their tests are
+or grant, and only the cases that failed have a row. Row R7-2 was found by a
+run with a slow near tier rather than by a worked case. Their tests are
 top-level tests checked against the reference model and the architecture
 document. The arbiter test watches the four source requests through a probe
 bound into ``mtc_top`` (``dv/tb/top/near_source_probe.sv``), because the
@@ -792,3 +793,22 @@ near port alone does not show whether the host was waiting a cycle earlier.
        would match the document, and ``FreshHostServed`` needs the same
        condition.
      - ``top_arbiter_parked_meta``
+   * - R7-2
+     - Whole-page reads of twelve cold FAR pages and whole-page writes of
+       eight ZERO pages are issued together, with a near latency of 300 to
+       340 cycles and ``RETRY_BACKSTOP`` at 256. In cycle
+       892 of seed 1 a forwarded line reaches a read tracker that is not in
+       its job state, and the assertion ``ForwardOwned`` of
+       ``mtc_host_read`` fires, so the line is dropped. With
+       ``RETRY_BACKSTOP`` at 65,535, 200 or 300 the same traffic passes, so
+       the case needs a backstop re-issue in flight when the fill arrives.
+       We think the read was pending, waiting in the new replay register,
+       when the fill reported the demand job as its own. ``mtc_host_lookup``
+       records that report while pending but clears it at the issue
+       (``seen_d = wake_now``), so the next answer no longer hands the read
+       to its job. This has not been shown on a waveform, and the RTL before
+       the registered replay has not been run on the case.
+     - serious
+     - Open. The report of the tracker's own job should survive the issue,
+       or the job should not forward to a read that has not taken it.
+     - ``top_host_far_read_slow_near``

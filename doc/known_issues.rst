@@ -66,6 +66,11 @@ The tests below are marked known in ``dv/tests.list``. No proof of
      - A fresh host read takes the near AR channel from a grant parked on
        metadata while metadata asks again in the same cycle, so the
        metadata fill leaves a cycle late (design review R7-1). Not fixed.
+   * - ``top_host_far_read_slow_near``
+     - With a near latency of 300 cycles a forwarded line of a demand job
+       reaches a read tracker that is not waiting for that job, and the
+       assertion ``ForwardOwned`` fires in cycle 892 (design review R7-2).
+       Not fixed.
 
 Failing timing paths
 --------------------
@@ -311,14 +316,16 @@ Open weaknesses
        settled prefetch level. They found one fault, in the planned reset order
        (R6-7), which is fixed by the save guard. The review did not test the cycle in which a ``CTRL`` write
        reaches the host port, because the specification does not give it.
-       Row R7-1 comes from the review of the host port's registered replays
+       Rows R7-1 and R7-2 come from the review of the host port's registered replays
        and forwarded lines and its staged line compare, the near-port
        arbiter's registered grants, the slot-back count of the dry page
-       table, the save guard and the turn order of zero fills. It found one
-       fault, a fresh host read that cuts in on a near AR grant parked on
-       metadata, which is open. That review did not test host requests that
-       are still in flight when ``ENABLE`` is cleared for a planned reset.
-       Their lookups can still start demand jobs while ``ENABLE`` is clear.
+       table, the save guard and the turn order of zero fills. It found two
+       faults, both open. A fresh host read cuts in on a near AR grant
+       parked on metadata (R7-1), and with a slow near tier a forwarded line
+       reaches a read tracker that has not taken its job (R7-2). That review
+       did not test host requests that are still in flight when ``ENABLE`` is
+       cleared for a planned reset. Their lookups can still start demand jobs
+       while ``ENABLE`` is clear.
    * - Allocator slot proof run time
      - The slot rule and the invariant on the watched slot's holders are
        proved unbounded by k-induction over 1 step with smtbmc bitwuzla, in

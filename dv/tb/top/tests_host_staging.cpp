@@ -141,3 +141,46 @@ TOP_TEST(host_staging_timeouts) {
   expect_log_codes(bench, "host_staging_timeouts", {MTC_ERR_JOB_TIMEOUT}, &timeouts);
   tb_note("host_staging_timeouts: %u JOB_TIMEOUT reports", timeouts);
 }
+
+// Whole-page reads of cold FAR pages and whole-page writes of ZERO pages with a near latency of 300 cycles, so that
+// metadata fills outlast the lookup backstop and the retried lookups meet the fills that start their demand jobs
+TOP_TEST(host_far_read_slow_near) {
+  Layout& l = bench.model.layout;
+  l.page_count = 128;
+  l.frame_count = 48;
+  bench.clear_table();
+  std::vector<uint64_t> far_pages, zero_pages;
+  for (uint64_t page = 16; page < 24; page++) {
+    bench.preload_zero(page);
+    zero_pages.push_back(page);
+  }
+  for (auto& corpus : corpus_pages()) {
+    if (far_pages.size() == 12) break;
+    if (corpus.kind != PageClass::Elf && corpus.kind != PageClass::Python) continue;
+    auto bytes = std::make_shared<PageBytes>(corpus.bytes);
+    std::vector<char> out(4200);
+    int length = LZ4_compress_default(reinterpret_cast<const char*>(bytes->data()), out.data(), 4096, 4200);
+    if (length <= 0 || length > int(kStreamMax)) continue;
+    uint64_t page = 32 + far_pages.size();
+    bench.preload_far(page, bytes);
+    far_pages.push_back(page);
+  }
+  unsigned near_latency = unsigned(bench.args.num("near_latency", 300));
+  bench.near.config.latency_min = near_latency;
+  bench.near.config.latency_max = near_latency + 40;
+  bench.near.config.ready_percent = 100;
+  bench.start();
+  bench.host.config.valid_percent = 100;
+
+  for (size_t i = 0; i < far_pages.size(); i++) {
+    bench.host.push(line_read(uint8_t(i & 15), far_pages[i], 0, 64));
+    if (i < zero_pages.size()) bench.host.push(line_write(bench.rng, uint8_t(i & 15), zero_pages[i], 0, 64));
+  }
+  bench.drain(400000);
+  for (uint64_t page : far_pages) bench.host.push(line_read(uint8_t(page & 15), page, 0, 64));
+  for (uint64_t page : zero_pages) bench.host.push(line_read(uint8_t(page & 15), page, 0, 64));
+  bench.drain(400000);
+  print_stats(bench, "host_far_read_slow_near");
+  expect_log_codes(bench, "host_far_read_slow_near", {});
+  bench.audit();
+}
