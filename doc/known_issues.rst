@@ -316,11 +316,11 @@ Open weaknesses
        settled prefetch level. They found one fault, in the planned reset order
        (R6-7), which is fixed by the save guard. The review did not test the cycle in which a ``CTRL`` write
        reaches the host port, because the specification does not give it.
-       Rows R7-1 and R7-2 come from the review of the host port's registered replays
-       and forwarded lines and its staged line compare, the near-port
-       arbiter's registered grants, the slot-back count of the dry page
-       table, the save guard and the turn order of zero fills. It found two
-       faults, both open. A fresh host read cuts in on a near AR grant
+       Rows R7-1 and R7-2 come from the review of the host port's
+       registered replays and forwarded lines and its staged line compare,
+       the near-port arbiter's registered grants, the slot-back count of the
+       dry page table, the save guard and the turn order of zero fills. It
+       found two faults, both open. A fresh host read cuts in on a near AR grant
        parked on metadata (R7-1), and with a slow near tier a forwarded line
        reaches a read tracker that has not taken its job (R7-2). That review
        did not test host requests that are still in flight when ``ENABLE`` is
