@@ -17,6 +17,15 @@ VERILATOR_TB_FLAGS := --cc --exe --build -j $(JOBS) --assert --timing \
 
 export BUILD VERILATOR VERILATOR_TB_FLAGS JOBS
 
+# Bench builds go through ccache where it is installed. The mutant copies of
+# the tree share one cache, and their paths are hashed relative to the tree.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 .PHONY: all lint format test elab model coverage formal mutants synth synth-units pnr gates clean
 
 all: lint elab test
