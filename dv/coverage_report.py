@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from a merged lcov file."""
+"""Line and branch coverage of the RTL, and the cover bins against their known misses."""
 import sys
 from collections import defaultdict
 
@@ -25,13 +25,27 @@ def cover_points(path):
     return points
 
 
+def waived_bins(path):
+    """Cover bins named as known misses, by name, with their reasons."""
+    waived = {}
+    with open(path) as misses:
+        for number, line in enumerate(misses, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = [field.strip() for field in line.split("|")]
+            if fields[0] != "cover":
+                raise SystemExit(f"{path}:{number}: unknown target {fields[0]}, a miss names its cover bin")
+            if len(fields) != 3 or not fields[1] or not fields[2]:
+                raise SystemExit(f"{path}:{number}: expected 'cover | bin | reason'")
+            if fields[1] in waived:
+                raise SystemExit(f"{path}:{number}: {fields[1]} is named twice")
+            waived[fields[1]] = fields[2]
+    return waived
+
+
 def main():
     info, exclusions = sys.argv[1], sys.argv[2]
-    known_miss = False
-    if len(sys.argv) > 3:
-        with open(sys.argv[3]) as misses:
-            known_miss = any(line.split("|")[0].strip() == "coverage" for line in misses
-                             if line.strip() and not line.startswith("#"))
+    waived = waived_bins(sys.argv[3]) if len(sys.argv) > 3 else {}
     excluded = set()
     with open(exclusions) as listing:
         for line in listing:
@@ -79,20 +93,27 @@ def main():
     covers_met = True
     if len(sys.argv) > 4:
         points = cover_points(sys.argv[4])
-        missed = sorted(name for name, hits in points.items()
-                        if not hits and f"cover:{name}" not in excluded)
-        print(f"cover points: {len(points) - len(missed)}/{len(points)} hit or excluded")
+        counted = {name: hits for name, hits in points.items() if f"cover:{name}" not in excluded}
+        missed = sorted(name for name, hits in counted.items() if not hits)
+        hit = len(counted) - len(missed)
+        print(f"cover bins: {hit}/{len(counted)} hit ({len(points) - len(counted)} excluded)")
         for name in missed:
-            print(f"  not hit: {name}")
-        covers_met = bool(points) and not missed
+            reason = waived.get(name)
+            print(f"  not hit: {name}" + (f" (known: {reason})" if reason else " (not named in the known misses)"))
+        unnamed = [name for name in missed if name not in waived]
+        hit_but_named = sorted(name for name in waived if counted.get(name))
+        unknown = sorted(name for name in waived if name not in counted)
+        for name in hit_but_named:
+            print(f"  named as a known miss but hit: {name}")
+        for name in unknown:
+            print(f"  named as a known miss but not a cover bin: {name}")
+        covers_met = bool(points) and not unnamed and not hit_but_named and not unknown
         if not points:
             print("cover points: none in the coverage data, which counts as a miss")
-    if line_percent >= TARGET and branch_percent >= TARGET and covers_met:
-        return 0
-    if known_miss:
-        print("coverage below target: listed as a missed target in dv/known_misses.txt")
-        return 0
-    return 1
+    elif waived:
+        print("cover bins: no coverage data given, so the known misses cannot be checked")
+        covers_met = False
+    return 0 if line_percent >= TARGET and branch_percent >= TARGET and covers_met else 1
 
 
 if __name__ == "__main__":
