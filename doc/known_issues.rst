@@ -33,28 +33,69 @@ Missed targets
      - ``make coverage`` reaches 99.0% of the RTL's lines and 98.6% of its
        branches over the whole test list, above the 90% target, with no
        exclusion, and 130 of the 134 cover bins of ``dv/cover/mtc_cover.sv``.
-       The cover points count only once the first reset has been released.
-       Four bins are not hit. ``ErrFmtLengthField`` (``cg_errors.cp_decoded``
-       bin 9, ``cp_logged`` bin 22) is never raised. Literal and match length
-       fields of 17 to 3,500 extension bytes, ending inside the stream or
-       running to its stored length, end on ``ErrFmtLiteralOver`` or
-       ``ErrFmtMatchOver``, and the specification does not say which stream
-       must raise it. A host lookup answered as failed (``c_meta_failed``)
-       and a migration request told to retry on a lock
-       (``cg_retry.cp_migrate.locked``) were not reached by lookups that
-       meet ``QUARANTINE`` commands and uncorrectable fills
+       That run hit ``ErrFmtInputOver`` only through mutated corpus pages, so
+       on a host whose corpus did not raise it the count was 128. The crafted
+       streams of ``top_decoder_errors`` now raise it on every host, but the
+       whole ``make coverage`` has not been run again. The cover points count
+       only once the first reset has been released. The four bins not hit are
+       named one by one in ``dv/known_misses.txt``, and ``make coverage``
+       fails on a miss that the list does not name or on a named bin that is
+       hit. ``ErrFmtLengthField`` (``cg_errors.cp_decoded.code[9]`` and
+       ``cg_errors.cp_logged.code[22]``) is never raised. Literal and match
+       length fields of 17 to 3,500 extension bytes, ending inside the stream
+       or running to its stored length, end on ``ErrFmtLiteralOver`` or
+       ``ErrFmtMatchOver``, a field still open at the stored length with a
+       count inside the page ends on ``ErrFmtInputOver``, and the
+       specification does not say which stream must raise it. A host lookup
+       answered as failed (``c_meta_failed``) and a migration request told to
+       retry on a lock (``cg_retry.cp_migrate.locked``) were not reached by
+       lookups that meet ``QUARANTINE`` commands and uncorrectable fills
        (``top_lookup_meets_command``), sweep locks that meet demand reads
        (``top_sweep_lock_meets_demand``) or serve jobs of one page
        (``top_serve_same_page``). The metadata unit bench accepts only Ok,
        Job or Retry for a lookup and Ok or Failed for a sweep lock, so both
-       bins may be unreachable by design. The bins count in order of the
-       values they list.
+       bins may be unreachable by design.
 
 Failing tests
 -------------
 
-No test of ``dv/tests.list`` is marked known, and no proof of
-``dv/formal/proofs.list``.
+No proof of ``dv/formal/proofs.list`` is marked known. These tests of
+``dv/tests.list`` are, each a crafted stream of ``dv/cases`` read whole from a
+FAR page. In all three every read of the stream stays inside its stored
+length, yet the block logs ``ErrFmtInputOver`` (11). The page is still
+poisoned, logged with its page and QUARANTINED, so only the code is wrong.
+Streams whose last sequence carries 3 or more literals get the expected code,
+so the decoder seems to fetch the two offset bytes of a short last sequence
+before it sees that its literals end the stream. The variants named below with
+two, three and four last literals were run once with the same test from
+stream files that were not kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stream, expected and seen
+   * - ``top_decoder_errors_short_last_literal``
+     - 64 literals, a match to byte 2,048, then a last sequence of one
+       literal, 78 bytes in all. The block is 2,049 bytes long, so
+       ``ErrFmtShort`` (13) is expected. ``ErrFmtInputOver`` is logged. Two
+       literals give the same, three give ``ErrFmtShort``.
+   * - ``top_decoder_errors_end_rule_last_literal``
+     - The same head, a match from byte 2,048 to 4,095 and a last sequence of
+       one literal, 89 bytes in all. The match ends inside the last 5 bytes,
+       so ``ErrFmtEndRule`` (12) is expected. ``ErrFmtInputOver`` is logged.
+       A match ending at 4,094 followed by two literals gives the same, one
+       ending at 4,092 or 4,093 followed by four or three literals gives
+       ``ErrFmtEndRule``.
+   * - ``top_decoder_errors_end_rule_last_match``
+     - The same head and a match from byte 2,048 to 4,096 that ends the
+       stream, 87 bytes in all. The last sequence carries a match and the
+       match ends inside the last 5 bytes, so ``ErrFmtEndRule`` is expected.
+       ``ErrFmtInputOver`` is logged. The specification lets a job report the
+       first fault it detects, but the match breaks the end rule before any
+       read past the stored length is needed, and the same match followed by
+       four literals gives ``ErrFmtEndRule``.
 
 Failing timing paths
 --------------------

@@ -52,6 +52,11 @@ repeating pages. The list of files used is printed by each run. Far pages for
 the top-level tests are compressed with ``LZ4_compress_default`` and
 ``LZ4_compress_HC``.
 
+The corpus changes with the build host, so the decoder's error codes are
+raised at the top level by crafted streams in ``dv/cases`` instead, one text
+file per stream named by the code it must raise. Their literal bytes depend
+only on their place in the stream, so every machine builds the same streams.
+
 Invariants
 ----------
 
@@ -175,7 +180,10 @@ between the units (metadata answers and wake-ups, error reports, decoder
 results and migration events). Nothing is counted before the first reset has
 been released, because until then the block's flops hold random values.
 ``make coverage`` reads their counts from the merged coverage data and lists
-every bin that no test hit.
+every bin that no test hit. A bin that no test can hit yet is named, with its
+reason, in ``dv/known_misses.txt``, one line per bin. ``make coverage`` fails
+when a bin is missed that the list does not name, and also when a named bin is
+hit or does not exist, so the list stays exact.
 
 .. list-table::
    :header-rows: 1
@@ -291,6 +299,8 @@ models.
      - every line from the first one not decoded is poisoned, one log entry with a format code (``ErrFmtShort`` for the short blocks), page QUARANTINED
    * - demotions of a class whose two slots are taken, then a release of one of them
      - ``EMPTY_RING`` with the pages NEAR and their frames kept, then exactly one demotion
+   * - each crafted stream of ``dv/cases`` (every format code, a CRC mismatch and a far SLVERR) in a FAR page, read whole
+     - every line from the faulting sequence on is poisoned, and lines before it come back with the data liblz4 decodes where the decoder had written them before it found the fault, all within 1,200 cycles of AR. One log entry with the page and the stream's code, one count and the interrupt of its class, the page QUARANTINED, and a CRC mismatch or far SLVERR poisons every line
 
 Targets
 -------
