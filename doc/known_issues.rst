@@ -59,15 +59,15 @@ Missed targets
 Failing tests
 -------------
 
-No proof of ``dv/formal/proofs.list`` is marked known. These tests of
-``dv/tests.list`` are, each a crafted stream of ``dv/cases`` read whole from a
-FAR page. In all three every read of the stream stays inside its stored
-length, yet the block logs ``ErrFmtInputOver`` (11). The page is still
-poisoned, logged with its page and QUARANTINED, so only the code is wrong.
-Streams whose last sequence carries 3 or more literals get the expected code,
-so the decoder seems to fetch the two offset bytes of a short last sequence
-before it sees that its literals end the stream. The variants named below with
-two, three and four last literals were run once with the same test from
+No proof of ``dv/formal/proofs.list`` is marked known. Three tests of
+``dv/tests.list`` are. Each reads one crafted stream of ``dv/cases`` whole from
+a FAR page. In all three a match length field ends in the last 4 stored bytes,
+every field and literal lies inside the stored length, and the block logs
+``ErrFmtInputOver`` (11). The page is still poisoned, logged with its page and
+QUARANTINED. The specification gives no order between the format checks and
+calls ``ErrFmtInputOver`` a read at or past the stored length, so we expect
+the code of the rule that the stream does break. The variants named below
+with two, three and four last literals were run once with the same test from
 stream files that were not kept.
 
 .. list-table::
@@ -77,8 +77,9 @@ stream files that were not kept.
    * - Test
      - Stream, expected and seen
    * - ``top_decoder_errors_short_last_literal``
-     - 64 literals, a match to byte 2,048, then a last sequence of one
-       literal, 78 bytes in all. The block is 2,049 bytes long, so
+     - 64 literals, a match to byte 2,048 whose length field ends 2 bytes
+       before the end, then a last sequence of one literal, 78 bytes in all.
+       The block is 2,049 bytes long, so
        ``ErrFmtShort`` (13) is expected. ``ErrFmtInputOver`` is logged. Two
        literals give the same, three give ``ErrFmtShort``.
    * - ``top_decoder_errors_end_rule_last_literal``
