@@ -48,7 +48,6 @@ unsigned error_code_by_name(const std::string& name) {
       {"ErrFmtEndRule", MTC_ERR_FMT_END_RULE},
       {"ErrFmtShort", MTC_ERR_FMT_SHORT},
       {"ErrFarSlverr", MTC_ERR_FAR_SLVERR},
-      {"ErrFmtLengthField", MTC_ERR_FMT_LENGTH_FIELD},
   };
   auto found = codes.find(name);
   return found == codes.end() ? 0 : found->second;
