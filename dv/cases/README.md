@@ -26,10 +26,11 @@ stream depends on the files of the build host.
 
 Text after `#` is a comment. `good` must fall where a `seq` or `last` ends,
 ahead of any `bytes` or `fill`, because the test has liblz4 decode the
-sequences up to that point to get the lines the host must receive. Lines below
-`good / 64` must come back with that data and every later line poisoned. The
-`ErrCrc` and `ErrFarSlverr` streams are legal pages and every line is
-poisoned.
+sequences up to that point to get the data of the lines before the fault.
+Every line from `good / 64` on must be poisoned. A line before it comes back
+with that data if the decoder had written it when it found the fault, so the
+data lines form a run from line 0. The `ErrCrc` and `ErrFarSlverr` streams are
+legal pages and every line is poisoned.
 
 For example, `ErrFmtOffsetRange.stream` decodes 2,048 good bytes and then
 asks for a match at offset 2,049:
