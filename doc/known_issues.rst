@@ -54,49 +54,14 @@ Missed targets
        (``top_sweep_lock_meets_demand``) or serve jobs of one page
        (``top_serve_same_page``). The metadata unit bench accepts only Ok,
        Job or Retry for a lookup and Ok or Failed for a sweep lock, so both
-       bins may be unreachable by design.
+       bins may be unreachable by design. Array bins are numbered in the
+       order of the values they list.
 
 Failing tests
 -------------
 
-No proof of ``dv/formal/proofs.list`` is marked known. Three tests of
-``dv/tests.list`` are. Each reads one crafted stream of ``dv/cases`` whole from
-a FAR page. In all three a match length field ends in the last 4 stored bytes,
-every field and literal lies inside the stored length, and the block logs
-``ErrFmtInputOver`` (11). The page is still poisoned, logged with its page and
-QUARANTINED. The specification gives no order between the format checks and
-calls ``ErrFmtInputOver`` a read at or past the stored length, so we expect
-the code of the rule that the stream does break. The variants named below
-with two, three and four last literals were run once with the same test from
-stream files that were not kept.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Stream, expected and seen
-   * - ``top_decoder_errors_short_last_literal``
-     - 64 literals, a match to byte 2,048 whose length field ends 2 bytes
-       before the end, then a last sequence of one literal, 78 bytes in all.
-       The block is 2,049 bytes long, so
-       ``ErrFmtShort`` (13) is expected. ``ErrFmtInputOver`` is logged. Two
-       literals give the same, three give ``ErrFmtShort``.
-   * - ``top_decoder_errors_end_rule_last_literal``
-     - The same head, a match from byte 2,048 to 4,095 and a last sequence of
-       one literal, 89 bytes in all. The match ends inside the last 5 bytes,
-       so ``ErrFmtEndRule`` (12) is expected. ``ErrFmtInputOver`` is logged.
-       A match ending at 4,094 followed by two literals gives the same, one
-       ending at 4,092 or 4,093 followed by four or three literals gives
-       ``ErrFmtEndRule``.
-   * - ``top_decoder_errors_end_rule_last_match``
-     - The same head and a match from byte 2,048 to 4,096 that ends the
-       stream, 87 bytes in all. The last sequence carries a match and the
-       match ends inside the last 5 bytes, so ``ErrFmtEndRule`` is expected.
-       ``ErrFmtInputOver`` is logged. The specification lets a job report the
-       first fault it detects, but the match breaks the end rule before any
-       read past the stored length is needed, and the same match followed by
-       four literals gives ``ErrFmtEndRule``.
+No test of ``dv/tests.list`` is marked known, and no proof of
+``dv/formal/proofs.list``.
 
 Failing timing paths
 --------------------

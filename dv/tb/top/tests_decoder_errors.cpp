@@ -30,22 +30,10 @@ bool format_code(unsigned code) { return code != MTC_ERR_CRC && code != MTC_ERR_
 TOP_TEST(decoder_errors) {
   auto cases = read_stream_cases(bench.args.str("cases", "dv/cases"));
 
-  // +case=NAME runs one stream, +skip=NAME,NAME leaves streams out for list lines of their own
-  std::string only = bench.args.str("case", ""), skip = bench.args.str("skip", "");
-  TB_CHECK(skip.empty() || only.empty(), "decoder_errors: +case and +skip together");
-  std::set<std::string> skipped;
-  for (size_t start = 0; start < skip.size();) {
-    size_t comma = std::min(skip.find(',', start), skip.size());
-    skipped.insert(skip.substr(start, comma - start));
-    start = comma + 1;
-  }
-  for (auto& name : skipped)
-    TB_CHECK(std::any_of(cases.begin(), cases.end(), [&](const StreamCase& entry) { return entry.name == name; }),
-             "decoder_errors: +skip names %s, which is not a stream case", name.c_str());
+  // +case=NAME runs one stream alone
+  std::string only = bench.args.str("case", "");
   cases.erase(std::remove_if(cases.begin(), cases.end(),
-                             [&](const StreamCase& entry) {
-                               return (!only.empty() && entry.name != only) || skipped.count(entry.name);
-                             }),
+                             [&](const StreamCase& entry) { return !only.empty() && entry.name != only; }),
               cases.end());
   TB_CHECK(!cases.empty(), "decoder_errors: no stream case left to run");
 

@@ -6,7 +6,8 @@ test `decoder_errors` builds the stream, stores it in a far slot with its
 entry, reads the page from the host and checks the poisoned lines, the log
 entry, the counter, the interrupt and the quarantine. A file is named by its
 code, with an optional suffix for a second stream of the same code
-(`ErrFmtInputOver.literals.stream`, for example).
+(`ErrFmtInputOver.literals.stream`, for example). `+case=NAME` runs one
+stream alone, and `+cases=FOLDER` reads the streams from another folder.
 
 Streams are written as LZ4 sequences. Literal bytes are a fixed function of
 their place in the stream, so every machine builds the same bytes and no
