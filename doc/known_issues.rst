@@ -34,15 +34,19 @@ Missed targets
        branches over the whole test list, above the 90% target, with no
        exclusion, and 130 of the 134 cover bins of ``dv/cover/mtc_cover.sv``.
        The cover points count only once the first reset has been released.
-       Four bins were not hit in that run, and all four have since been
-       removed. ``ErrFmtLengthField`` (``cg_errors.cp_decoded`` bin 9,
-       ``cp_logged`` bin 22) was raised only for a stored length of 0 or
-       above 3,584 bytes, which the fill checks turn into ``ErrMetaRange``
-       before any decode, so the code is now reserved. A host lookup
-       answered Failed (``c_meta_failed``) and a migration request told to
-       retry on a lock (``cg_retry.cp_migrate.locked``) cannot be reached
-       (Interface specification, Metadata answers). The figures above are
-       from the list of 134 bins. The bins count in order of the
+       That run hit ``ErrFmtInputOver`` only through mutated corpus pages, so
+       on a host whose corpus did not raise it the count was 128. The crafted
+       streams of ``top_decoder_errors`` now raise it on every host. The four
+       bins not hit in that run have since been removed.
+       ``ErrFmtLengthField`` (``cg_errors.cp_decoded`` bin 9, ``cp_logged``
+       bin 22) was raised only for a stored length of 0 or above 3,584 bytes,
+       which the fill checks turn into ``ErrMetaRange`` before any decode, so
+       the code is now reserved. A host lookup answered Failed
+       (``c_meta_failed``) and a migration request told to retry on a lock
+       (``cg_retry.cp_migrate.locked``) cannot be reached (Interface
+       specification, Metadata answers). A bin missed by ``make coverage``
+       fails it unless ``dv/known_misses.txt`` names it with a reason, and a
+       named bin that is hit fails it too. The bins count in order of the
        values they list.
 
 Failing tests
