@@ -47,6 +47,11 @@ rtl/alloc/mtc_alloc_bitmap.sv
 rtl/alloc/mtc_alloc_refill.sv
 rtl/alloc/mtc_alloc_port.sv
 rtl/alloc/mtc_alloc_errors.sv
+rtl/alloc/mtc_alloc_prefetch.sv
+rtl/alloc/mtc_alloc_command.sv
+rtl/alloc/mtc_alloc_answer.sv
+rtl/alloc/mtc_alloc_classes.sv
+rtl/alloc/mtc_alloc_stage.sv
 rtl/alloc/mtc_alloc.sv
 rtl/migrate/mtc_migrate_pkg.sv
 rtl/migrate/mtc_migrate_job.sv

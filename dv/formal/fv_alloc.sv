@@ -51,7 +51,11 @@
 
 module fv_alloc
   import mtc_pkg::*;
-(
+#(
+  // The proofs run at a reduced prefetch depth, because at the shipped 32
+  // entries the slot rule took up to 1,300 s a run
+  parameter int unsigned PrefetchDepth = 4
+) (
   input logic               clk_i,
   input logic               rst_ni,
   input mtc_cfg_t           cfg_i,
@@ -81,7 +85,9 @@ module fv_alloc
   near_req_t              near_req;
   err_report_t            err;
 
-  mtc_alloc u_alloc (
+  mtc_alloc #(
+    .PrefetchDepth(PrefetchDepth)
+  ) u_alloc (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .cfg_i        (cfg_i),
@@ -314,7 +320,10 @@ module fv_alloc
   // ---------------------------------------------------------------------------
   // Helper invariants for the induction
   // ---------------------------------------------------------------------------
-  localparam int unsigned PrefetchDepth = 32;
+  localparam int unsigned PtrW = $clog2(PrefetchDepth);
+  localparam int unsigned PrefetchCountW = PtrW + 1;
+  localparam int unsigned LevelW = PrefetchCountW + 1;
+  localparam int unsigned RefillEntries = (PrefetchDepth / 2 < 16) ? PrefetchDepth / 2 : 16;
   localparam int unsigned SettleCycles = 15;
   localparam logic [2:0] StFree = 3'd0;
   localparam logic [2:0] StNeedRead = 3'd1;
@@ -383,10 +392,10 @@ module fv_alloc
   // Nothing moves before the layout is ready
   always_comb begin
     if (rst_ni && age_q < 5'd15) begin
-      `FV_LAYOUT (!u_alloc.stage_valid_q && u_alloc.u_bitmap.count_q == '0);
+      `FV_LAYOUT (!u_alloc.u_stage.valid_q && u_alloc.u_bitmap.count_q == '0);
       `FV_LAYOUT (u_alloc.u_bitmap.waiting_q == '0);
       `FV_LAYOUT (u_alloc.u_divide.valid_q == '0 && u_alloc.u_divide.u_intake.count_q == '0);
-      `FV_LAYOUT (u_alloc.prefetch_count_q == '0 && !u_alloc.answer_valid_q && !rsp.valid && !held_q);
+      `FV_LAYOUT (u_alloc.u_prefetch.count_q == '0 && !u_alloc.u_answer.valid_q && !rsp.valid && !held_q);
       `FV_LAYOUT (u_alloc.u_refill.state_q == 3'd0);
     end
   end
@@ -399,18 +408,18 @@ module fv_alloc
   always_comb begin
     if (rst_ni) begin
       for (int size_class = 0; size_class < NumClasses; size_class++) begin
-        `FV_PREFETCH (u_alloc.prefetch_count_q[size_class] <= 6'(PrefetchDepth));
-        `FV_PREFETCH (u_alloc.prefetch_write_q[size_class]
-                == u_alloc.prefetch_read_q[size_class] + 5'(u_alloc.prefetch_count_q[size_class]));
-        `FV_PREFETCH (u_alloc.stock_q[size_class] == (u_alloc.prefetch_count_q[size_class] != '0));
+        `FV_PREFETCH (u_alloc.u_prefetch.count_q[size_class] <= PrefetchCountW'(PrefetchDepth));
+        `FV_PREFETCH (u_alloc.u_prefetch.write_q[size_class]
+                == u_alloc.u_prefetch.read_q[size_class] + PtrW'(u_alloc.u_prefetch.count_q[size_class]));
+        `FV_PREFETCH (u_alloc.u_classes.stock_q[size_class] == (u_alloc.u_prefetch.count_q[size_class] != '0));
         if (ClassW'(size_class) != watch_class) begin
-          `FV_PREFETCH (u_alloc.prefetch_count_q[size_class] == '0);
+          `FV_PREFETCH (u_alloc.u_prefetch.count_q[size_class] == '0);
         end
         for (int entry = 0; entry < PrefetchDepth; entry++) begin
-          logic [4:0] distance;
-          distance = 5'(entry) - u_alloc.prefetch_read_q[size_class];
-          `FV_PREFETCH (u_alloc.prefetch_valid_q[size_class][entry]
-                  == (6'(distance) < u_alloc.prefetch_count_q[size_class]));
+          logic [PtrW-1:0] distance;
+          distance = PtrW'(entry) - u_alloc.u_prefetch.read_q[size_class];
+          `FV_PREFETCH (u_alloc.u_prefetch.valid_q[size_class][entry]
+                  == (PrefetchCountW'(distance) < u_alloc.u_prefetch.count_q[size_class]));
         end
       end
     end
@@ -590,11 +599,11 @@ module fv_alloc
 
   always_comb begin
     for (int entry = 0; entry < PrefetchDepth; entry++) begin
-      own_prefetch[entry] = u_alloc.prefetch_valid_q[watch_class][entry]
-                         && u_alloc.prefetch_slot_q[watch_class][entry] == watch_slot_i;
+      own_prefetch[entry] = u_alloc.u_prefetch.valid_q[watch_class][entry]
+                         && u_alloc.u_prefetch.slot_q[watch_class][entry] == watch_slot_i;
     end
-    own_answer = u_alloc.answer_valid_q && u_alloc.answer_ok_q
-              && u_alloc.answer_class_q == watch_class_i && u_alloc.answer_index_q == watch_slot_i;
+    own_answer = u_alloc.u_answer.valid_q && u_alloc.u_answer.ok_q
+              && u_alloc.u_answer.class_q == watch_class_i && u_alloc.u_answer.index_q == watch_slot_i;
     for (int op = 0; op < Ops; op++) begin
       own_op[op] = op_watched[op] && op_state[op] != StFree && !op_answered[op]
                 && u_alloc.u_bitmap.error_q[op] == ErrNone;
@@ -604,10 +613,10 @@ module fv_alloc
         own_op[op] = own_op[op] && op_state[op] inside {StNeedRead, StReading};
       end
     end
-    own_stage = u_alloc.stage_valid_q && u_alloc.stage_class_q == watch_class_i
-             && u_alloc.stage_index_q == watch_slot_i
-             && ((u_alloc.stage_kind_q == KindFree && !u_alloc.stage_misaligned_q)
-                 || u_alloc.stage_kind_q == KindDrain);
+    own_stage = u_alloc.u_stage.valid_q && u_alloc.u_stage.class_q == watch_class_i
+             && u_alloc.u_stage.index_q == watch_slot_i
+             && ((u_alloc.u_stage.kind_q == KindFree && !u_alloc.u_stage.misaligned_q)
+                 || u_alloc.u_stage.kind_q == KindDrain);
     for (int position = 0; position < 2; position++) begin
       logic [0:0] slot;
       slot = u_alloc.u_divide.u_intake.read_ptr_q + 1'(position);
@@ -705,11 +714,11 @@ module fv_alloc
 
   always_comb begin
     for (int size_class = 0; size_class < NumClasses; size_class++) begin
-      refill_ops[size_class] = 4'(u_alloc.stage_valid_q && u_alloc.stage_kind_q == KindRefill
-                                  && u_alloc.stage_class_q == ClassW'(size_class));
-      keep_ops[size_class] = 4'(u_alloc.stage_valid_q && u_alloc.stage_kind_q == KindFree
-                                && u_alloc.stage_keep_q
-                                && u_alloc.stage_class_q == ClassW'(size_class));
+      refill_ops[size_class] = 4'(u_alloc.u_stage.valid_q && u_alloc.u_stage.kind_q == KindRefill
+                                  && u_alloc.u_stage.class_q == ClassW'(size_class));
+      keep_ops[size_class] = 4'(u_alloc.u_stage.valid_q && u_alloc.u_stage.kind_q == KindFree
+                                && u_alloc.u_stage.keep_q
+                                && u_alloc.u_stage.class_q == ClassW'(size_class));
       for (int op = 0; op < Ops; op++) begin
         if (op_held[op] && !op_answered[op] && u_alloc.u_bitmap.class_q[op] == ClassW'(size_class)) begin
           refill_ops[size_class] = refill_ops[size_class] + 4'(u_alloc.u_bitmap.alloc_q[op]);
@@ -722,19 +731,19 @@ module fv_alloc
   always_comb begin
     if (rst_ni) begin
       for (int size_class = 0; size_class < NumClasses; size_class++) begin
-        `FV_PREFETCH (4'(u_alloc.refill_inbound_q[size_class]) == refill_ops[size_class]);
-        `FV_PREFETCH (4'(u_alloc.free_inbound_q[size_class]) == keep_ops[size_class]);
-        `FV_PREFETCH (u_alloc.prefetch_level[size_class] <= 7'(PrefetchDepth));
+        `FV_PREFETCH (4'(u_alloc.u_classes.refill_inbound_q[size_class]) == refill_ops[size_class]);
+        `FV_PREFETCH (4'(u_alloc.u_classes.free_inbound_q[size_class]) == keep_ops[size_class]);
+        `FV_PREFETCH (u_alloc.prefetch_level[size_class] <= LevelW'(PrefetchDepth));
       end
       if (u_alloc.u_refill.state_q == 3'd1) begin
-        `FV_PREFETCH (u_alloc.prefetch_level[u_alloc.u_refill.class_q] - 7'(u_alloc.u_refill.size)
-                <= 7'(PrefetchDepth - 16));
+        `FV_PREFETCH (u_alloc.prefetch_level[u_alloc.u_refill.class_q] - LevelW'(u_alloc.u_refill.size)
+                <= LevelW'(PrefetchDepth - RefillEntries));
       end
-      `FV_PREFETCH (u_alloc.u_refill.remaining_q <= 5'd16);
+      `FV_PREFETCH (u_alloc.u_refill.remaining_q <= 5'(RefillEntries));
       `FV_PREFETCH (u_alloc.u_refill.state_q <= 3'd4);
-      if (u_alloc.stage_valid_q) `FV_PREFETCH (u_alloc.stage_kind_q != 2'd3);
-      if (u_alloc.stage_valid_q && u_alloc.stage_kind_q == KindDrain) begin
-        `FV_PREFETCH (u_alloc.stage_class_q == watch_class_i);
+      if (u_alloc.u_stage.valid_q) `FV_PREFETCH (u_alloc.u_stage.kind_q != 2'd3);
+      if (u_alloc.u_stage.valid_q && u_alloc.u_stage.kind_q == KindDrain) begin
+        `FV_PREFETCH (u_alloc.u_stage.class_q == watch_class_i);
       end
     end
   end

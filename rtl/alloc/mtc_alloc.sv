@@ -1,12 +1,14 @@
 // Frame and far-slot allocator. Class 0 hands out near frames and classes 1
-// to 7 far slots. Each class answers from a 32-entry prefetch of slots that
-// have already passed their range and bitmap checks, so a request is answered
-// two cycles after its handshake. The prefetch is refilled from the free ring
-// in the near tier and from the bump pointer, and frees are checked against
-// the bitmap and against the prefetch of their class before they return.
+// to 7 far slots. Each class answers from a prefetch of slots that have
+// already passed their range and bitmap checks, so a request is answered two
+// cycles after its handshake. The prefetch is refilled from the free ring in
+// the near tier and from the bump pointer, and frees are checked against the
+// bitmap and against the prefetch of their class before they return.
 module mtc_alloc
   import mtc_pkg::*;
-(
+#(
+    parameter int unsigned PrefetchDepth = mtc_pkg::PrefetchDepth
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input mtc_cfg_t cfg_i,
@@ -36,9 +38,7 @@ module mtc_alloc
 
   localparam int unsigned LineAddrW = NearAddrW - 6;
   localparam int unsigned CountW = SectorCountW;
-  localparam int unsigned PrefetchDepth = 32;
-  localparam int unsigned PrefetchPtrW = $clog2(PrefetchDepth);
-  localparam int unsigned PrefetchCountW = PrefetchPtrW + 1;
+  localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth) + 1;
   localparam int unsigned LevelW = PrefetchCountW + 1;
   localparam int unsigned RingLineEntries = 16;
   localparam int unsigned EntryCountW = $clog2(RingLineEntries + 1);
@@ -53,23 +53,6 @@ module mtc_alloc
   localparam int unsigned TransitW = $clog2(SpillDepth + RingWrites + 1);
   localparam int unsigned ReadErrors = 4;
   localparam int unsigned WriteErrors = 16;
-
-  typedef enum logic [1:0] {
-    OpRefill,
-    OpFree,
-    OpDrain
-  } op_kind_e;
-
-  typedef enum logic [2:0] {
-    CmdIdle,
-    CmdQuiesce,
-    CmdDrain,
-    CmdSpillWait,
-    CmdSaveWrite,
-    CmdRestoreRead,
-    CmdWait,
-    CmdDone
-  } cmd_state_e;
 
   // Layout
   logic [NumClasses-1:0][   CountW-1:0] slots;
@@ -93,47 +76,37 @@ module mtc_alloc
   );
 
   // Per-class state
-  logic       [NumClasses-1:0][        CountW-1:0] head_q;
-  logic       [NumClasses-1:0][        CountW-1:0] tail_q;
-  logic       [NumClasses-1:0][        CountW-1:0] ring_count_q;
-  logic       [NumClasses-1:0][        CountW-1:0] bump_q;
-  logic       [NumClasses-1:0][      TransitW-1:0] transit_q;
-  logic       [NumClasses-1:0][  PrefetchPtrW-1:0] prefetch_read_q;
-  logic       [NumClasses-1:0][  PrefetchPtrW-1:0] prefetch_write_q;
-  logic       [NumClasses-1:0][PrefetchCountW-1:0] prefetch_count_q;
-  logic       [NumClasses-1:0][      InboundW-1:0] refill_inbound_q;
-  logic       [NumClasses-1:0][      InboundW-1:0] free_inbound_q;
+  logic [ NumClasses-1:0][        CountW-1:0] head;
+  logic [ NumClasses-1:0][        CountW-1:0] tail;
+  logic [ NumClasses-1:0][        CountW-1:0] ring_count;
+  logic [ NumClasses-1:0][        CountW-1:0] bump;
+  logic [ NumClasses-1:0][      TransitW-1:0] transit;
+  logic [ NumClasses-1:0][      InboundW-1:0] refill_inbound;
+  logic [ NumClasses-1:0][      InboundW-1:0] free_inbound;
 
-  cmd_state_e                                      cmd_state_q;
-  logic                                            cmd_active;
+  logic                                       cmd_active;
 
-  assign cmd_active = cmd_state_q != CmdIdle;
-
-  // Prefetch storage. The entries sit in flops rather than a RAM, because a
-  // free is compared against every entry of its class at once.
-  logic [NumClasses-1:0][PrefetchDepth-1:0][SectorW-1:0] prefetch_slot_q;
-  logic [NumClasses-1:0][PrefetchDepth-1:0]              prefetch_valid_q;
-  logic [NumClasses-1:0]                                 prefetch_push;
-  logic [NumClasses-1:0]                                 prefetch_pop;
-  logic [    ClassW-1:0]                                 pop_class;
-  logic [   SectorW-1:0]                                 pop_slot;
-
-  assign pop_slot = prefetch_slot_q[pop_class][prefetch_read_q[pop_class]];
+  // Prefetch queues, filled further down by the retire stage
+  logic [ NumClasses-1:0][PrefetchCountW-1:0] prefetch_count;
+  logic [ NumClasses-1:0][PrefetchCountW-1:0] prefetch_count_next;
+  logic [ NumClasses-1:0]                     prefetch_pop;
+  logic [     ClassW-1:0]                     pop_class;
+  logic [    SectorW-1:0]                     pop_slot;
 
   // Prefetch level: entries held, plus entries on their way in from a refill
   // or a free
-  logic                               refill_active;
-  logic [     ClassW-1:0]             refill_class;
-  logic [EntryCountW-1:0]             refill_reserved;
-  logic [EntryCountW-1:0]             refill_held;
-  logic [ NumClasses-1:0][LevelW-1:0] settled_level;
-  logic [ NumClasses-1:0][LevelW-1:0] prefetch_level;
+  logic                                       refill_active;
+  logic [     ClassW-1:0]                     refill_class;
+  logic [EntryCountW-1:0]                     refill_reserved;
+  logic [EntryCountW-1:0]                     refill_held;
+  logic [ NumClasses-1:0][        LevelW-1:0] settled_level;
+  logic [ NumClasses-1:0][        LevelW-1:0] prefetch_level;
 
   always_comb begin
     for (int unsigned size_class = 0; size_class < NumClasses; size_class++) begin
-      settled_level[size_class] = LevelW'(prefetch_count_q[size_class])
-                                + LevelW'(refill_inbound_q[size_class])
-                                + LevelW'(free_inbound_q[size_class]);
+      settled_level[size_class] = LevelW'(prefetch_count[size_class])
+                                + LevelW'(refill_inbound[size_class])
+                                + LevelW'(free_inbound[size_class]);
       prefetch_level[size_class] = settled_level[size_class];
       if (refill_active && refill_class == ClassW'(size_class)) begin
         prefetch_level[size_class] = settled_level[size_class] + LevelW'(refill_reserved);
@@ -144,68 +117,30 @@ module mtc_alloc
   // Requests. Whether a class holds a prefetched slot, and whether slots of
   // the class are elsewhere, is registered from the next state of each class,
   // so req_ready_o sees only a class select of flops.
-  logic [NumClasses-1:0] stock_q;
-  logic [NumClasses-1:0] waiting_q;
+  logic [NumClasses-1:0] stock;
+  logic [NumClasses-1:0] waiting;
   logic [    ClassW-1:0] req_class;
   logic                  req_has_prefetch;
   logic                  req_pending;
   logic                  req_take;
 
   assign req_class = req_i.size_class;
-  assign req_has_prefetch = stock_q[req_class];
-  assign req_pending = waiting_q[req_class] || (refill_active && refill_class == req_class);
+  assign req_has_prefetch = stock[req_class];
+  assign req_pending = waiting[req_class] || (refill_active && refill_class == req_class);
   assign req_take         = req_i.valid && layout_ready && !cmd_active
                           && (req_has_prefetch || !req_pending);
   assign req_ready_o = req_take;
 
-  // Answer
-  logic               answer_valid_q;
-  logic               answer_ok_q;
-  logic [ ClassW-1:0] answer_class_q;
-  logic [SectorW-1:0] answer_index_q;
-  logic [SectorW-1:0] answer_base_q;
-  logic [SectorW-1:0] answer_sector;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      answer_valid_q <= 1'b0;
-    end else begin
-      answer_valid_q <= req_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_take) begin
-      answer_ok_q    <= req_has_prefetch;
-      answer_class_q <= req_class;
-      answer_index_q <= pop_slot;
-      answer_base_q  <= (req_class == '0) ? '0 : cfg_i.class_sector_base[req_class];
-    end
-  end
-
-  // First sector of slot i is base + class * i, with the class size taken
-  // apart into shifted copies of i. The four terms go through two carry-save
-  // steps into a single adder, because four chained adders do not fit in a
-  // cycle. Class 0 counts as size 1 with base 0, so its sector is the frame.
-  logic [SectorW-1:0] term_one;
-  logic [SectorW-1:0] term_two;
-  logic [SectorW-1:0] term_four;
-  logic [SectorW-1:0] term_base;
-  logic [SectorW-1:0] save_sum;
-  logic [SectorW-1:0] save_carry;
-  logic [SectorW-1:0] final_sum;
-  logic [SectorW-1:0] final_carry;
-
-  assign term_one = (answer_class_q[0] || answer_class_q == '0) ? answer_index_q : '0;
-  assign term_two = answer_class_q[1] ? (answer_index_q << 1) : '0;
-  assign term_four = answer_class_q[2] ? (answer_index_q << 2) : '0;
-  assign term_base = answer_base_q;
-
-  assign save_sum = term_one ^ term_two ^ term_four;
-  assign save_carry  = ((term_one & term_two) | (term_one & term_four) | (term_two & term_four)) << 1;
-  assign final_sum = save_sum ^ save_carry ^ term_base;
-  assign final_carry = ((save_sum & save_carry) | (save_sum & term_base) | (save_carry & term_base)) << 1;
-  assign answer_sector = final_sum + final_carry;
+  mtc_alloc_answer u_answer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .take_i       (req_take),
+      .ok_i         (req_has_prefetch),
+      .class_i      (req_class),
+      .index_i      (pop_slot),
+      .sector_base_i(cfg_i.class_sector_base),
+      .rsp_o        (rsp_o)
+  );
 
   // Free-side division
   logic               free_valid;
@@ -263,7 +198,7 @@ module mtc_alloc
   // Entries of one line would only wait for each other in the bitmap buffer,
   // so a class keeps at most two checks in flight
   for (genvar size_class = 0; size_class < NumClasses; size_class++) begin : g_busy
-    assign refill_busy[size_class] = refill_inbound_q[size_class] >= InboundW'(RefillOpsPerClass);
+    assign refill_busy[size_class] = refill_inbound[size_class] >= InboundW'(RefillOpsPerClass);
   end
 
   // The refill sees the level without its own reservation. It picks a ring
@@ -282,9 +217,9 @@ module mtc_alloc
       .allow_i      (refill_allow),
       .slots_i      (slots),
       .ring_line_i  (ring_line),
-      .head_i       (head_q),
-      .ring_count_i (ring_count_q),
-      .bump_i       (bump_q),
+      .head_i       (head),
+      .ring_count_i (ring_count),
+      .bump_i       (bump),
       .level_i      (settled_level),
       .busy_i       (refill_busy),
       .take_o       (refill_take),
@@ -308,150 +243,74 @@ module mtc_alloc
       .held_o       (refill_held)
   );
 
-  // Check stage. Frees and refill entries take turns, and a save drains the
-  // prefetch through the same stage.
-  logic                   stage_valid_q;
-  op_kind_e               stage_kind_q;
-  logic     [ ClassW-1:0] stage_class_q;
-  logic     [SectorW-1:0] stage_index_q;
-  logic                   stage_high_q;
-  logic                   stage_misaligned_q;
-  logic                   stage_keep_q;
-  logic                   stage_ready;
-  logic                   stage_push;
-  logic                   stage_hold;
-  logic                   prefer_free_q;
-  logic                   drain_take;
-  logic     [ ClassW-1:0] drain_class;
-  logic                   entry_allowed;
-  logic                   bitmap_op_ready;
-  logic                   bitmap_probe_hit;
-  logic     [      OpW:0] bitmap_count;
+  // Check stage
+  logic                      stage_valid;
+  logic                      stage_ready;
+  logic                      stage_op_valid;
+  logic                      stage_alloc;
+  logic                      stage_keep;
+  logic                      stage_drain;
+  err_code_e                 stage_error;
+  logic      [   ClassW-1:0] stage_class;
+  logic      [  SectorW-1:0] stage_index;
+  logic      [LineAddrW-1:0] stage_line;
+  logic                      stage_in_prefetch;
+  logic                      drain_take;
+  logic      [   ClassW-1:0] drain_class;
+  logic                      draining;
+  logic                      bitmap_op_ready;
+  logic                      bitmap_probe_hit;
+  logic      [        OpW:0] bitmap_count;
 
-  always_comb begin
-    drain_class = '0;
-    for (int unsigned size_class = NumClasses; size_class > 0; size_class--) begin
-      if (prefetch_count_q[size_class-1] != '0) drain_class = ClassW'(size_class - 1);
-    end
-  end
+  mtc_alloc_stage #(
+      .LineAddrW(LineAddrW),
+      .CountW   (CountW),
+      .Ops      (Ops)
+  ) u_stage (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .accept_i         (layout_ready && !cmd_active),
+      .slots_i          (slots),
+      .bump_i           (bump),
+      .bitmap_line_i    (bitmap_line),
+      .drain_take_i     (drain_take),
+      .drain_class_i    (drain_class),
+      .drain_slot_i     (pop_slot),
+      .free_valid_i     (free_valid),
+      .free_take_o      (free_take),
+      .free_class_i     (free_class),
+      .free_index_i     (free_index),
+      .free_location_i  (free_location),
+      .free_misaligned_i(free_misaligned),
+      .free_keep_i      (free_keep),
+      .entry_valid_i    (entry_valid),
+      .entry_take_o     (entry_take),
+      .entry_class_i    (entry_class),
+      .entry_index_i    (entry_index),
+      .entry_high_i     (entry_high),
+      .ready_o          (stage_ready),
+      .in_prefetch_i    (stage_in_prefetch),
+      .in_buffer_i      (bitmap_probe_hit),
+      .buffer_count_i   (bitmap_count),
+      .valid_o          (stage_valid),
+      .op_ready_i       (bitmap_op_ready),
+      .op_valid_o       (stage_op_valid),
+      .op_alloc_o       (stage_alloc),
+      .op_keep_o        (stage_keep),
+      .op_drain_o       (stage_drain),
+      .op_error_o       (stage_error),
+      .op_class_o       (stage_class),
+      .op_index_o       (stage_index),
+      .op_line_o        (stage_line)
+  );
 
-  // One place in the bitmap buffer is left to frees
-  assign entry_allowed = entry_valid && bitmap_count < (OpW + 1)'(Ops - 1);
-
-  always_comb begin
-    drain_take = 1'b0;
-    free_take  = 1'b0;
-    entry_take = 1'b0;
-    if (cmd_state_q == CmdDrain) begin
-      drain_take = stage_ready && prefetch_count_q[drain_class] != '0;
-    end else if (layout_ready && !cmd_active && stage_ready) begin
-      if (free_valid && (prefer_free_q || !entry_allowed)) begin
-        free_take = 1'b1;
-      end else if (entry_allowed) begin
-        entry_take = 1'b1;
-      end
-    end
-  end
-
-  assign pop_class = (cmd_state_q == CmdDrain) ? drain_class : req_class;
+  assign pop_class = draining ? drain_class : req_class;
 
   always_comb begin
     prefetch_pop = '0;
     if (req_take && req_has_prefetch) prefetch_pop[req_class] = 1'b1;
     if (drain_take) prefetch_pop[drain_class] = 1'b1;
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      prefer_free_q <= 1'b0;
-    end else begin
-      if (stage_ready) stage_valid_q <= drain_take || free_take || entry_take;
-      if (free_take || entry_take) prefer_free_q <= entry_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (drain_take) begin
-      stage_kind_q       <= OpDrain;
-      stage_class_q      <= drain_class;
-      stage_index_q      <= pop_slot;
-      stage_high_q       <= 1'b0;
-      stage_misaligned_q <= 1'b0;
-      stage_keep_q       <= 1'b0;
-    end else if (free_take) begin
-      stage_kind_q       <= OpFree;
-      stage_class_q      <= free_class;
-      stage_index_q      <= free_misaligned ? free_location : free_index;
-      stage_high_q       <= 1'b0;
-      stage_misaligned_q <= free_misaligned;
-      stage_keep_q       <= free_keep;
-    end else if (entry_take) begin
-      stage_kind_q       <= OpRefill;
-      stage_class_q      <= entry_class;
-      stage_index_q      <= entry_index;
-      stage_high_q       <= entry_high;
-      stage_misaligned_q <= 1'b0;
-      stage_keep_q       <= 1'b0;
-    end
-  end
-
-  // Prefetch compare. A free of a slot that sits in the prefetch is a double
-  // free, although its bitmap bit is set.
-  logic [PrefetchDepth-1:0][SectorW-1:0] stage_class_slots;
-  logic [PrefetchDepth-1:0]              stage_class_valid;
-  logic                                  stage_in_prefetch;
-
-  assign stage_class_slots = prefetch_slot_q[stage_class_q];
-  assign stage_class_valid = prefetch_valid_q[stage_class_q];
-
-  always_comb begin
-    stage_in_prefetch = 1'b0;
-    for (int unsigned entry = 0; entry < PrefetchDepth; entry++) begin
-      if (stage_class_valid[entry] && stage_class_slots[entry] == stage_index_q) begin
-        stage_in_prefetch = 1'b1;
-      end
-    end
-  end
-
-  // Range checks
-  logic                      stage_out_of_range;
-  logic      [LineAddrW-1:0] stage_line;
-  err_code_e                 stage_error;
-
-  always_comb begin
-    case (stage_kind_q)
-      OpRefill: begin
-        stage_out_of_range = stage_high_q
-                           || CountW'(stage_index_q) >= slots[stage_class_q]
-                           || CountW'(stage_index_q) >= bump_q[stage_class_q];
-      end
-      OpFree: begin
-        stage_out_of_range = stage_misaligned_q
-                           || CountW'(stage_index_q) >= slots[stage_class_q]
-                           || CountW'(stage_index_q) >= bump_q[stage_class_q];
-      end
-      default: stage_out_of_range = 1'b0;
-    endcase
-  end
-
-  always_comb begin
-    if (stage_out_of_range) begin
-      stage_error = ErrAllocRange;
-    end else if (stage_kind_q == OpFree && stage_in_prefetch) begin
-      stage_error = ErrAllocDoubleFree;
-    end else begin
-      stage_error = ErrNone;
-    end
-  end
-
-  assign stage_line  = bitmap_line[stage_class_q] + LineAddrW'(stage_index_q[SectorW-1:9]);
-
-  // A free waits while an older check of the same slot is in the buffer, so
-  // the prefetch compare never misses a slot that is about to land there
-  assign stage_hold  = stage_kind_q == OpFree && bitmap_probe_hit;
-  assign stage_push  = stage_valid_q && !stage_hold && bitmap_op_ready;
-  assign stage_ready = !stage_valid_q || stage_push;
 
   // Bitmap checks
   logic                      retire_valid;
@@ -484,17 +343,17 @@ module mtc_alloc
   ) u_bitmap (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .op_valid_i     (stage_valid_q && !stage_hold),
+      .op_valid_i     (stage_op_valid),
       .op_ready_o     (bitmap_op_ready),
-      .op_alloc_i     (stage_kind_q == OpRefill),
-      .op_keep_i      (stage_kind_q == OpFree && stage_keep_q),
-      .op_drain_i     (stage_kind_q == OpDrain),
+      .op_alloc_i     (stage_alloc),
+      .op_keep_i      (stage_keep),
+      .op_drain_i     (stage_drain),
       .op_error_i     (stage_error),
-      .op_class_i     (stage_class_q),
-      .op_index_i     (stage_index_q),
+      .op_class_i     (stage_class),
+      .op_index_i     (stage_index),
       .op_line_i      (stage_line),
-      .probe_class_i  (stage_class_q),
-      .probe_index_i  (stage_index_q),
+      .probe_class_i  (stage_class),
+      .probe_index_i  (stage_index),
       .probe_hit_o    (bitmap_probe_hit),
       .retire_valid_o (retire_valid),
       .retire_ready_i (retire_ready),
@@ -536,6 +395,7 @@ module mtc_alloc
   logic freed_ok;
   logic spill_full;
   logic spill_empty;
+  logic restore_clear;
 
   assign retire_ok          = retire_error == ErrNone;
   assign retire_ready       = !(retire_ok && !retire_alloc && !retire_keep && spill_full);
@@ -544,10 +404,24 @@ module mtc_alloc
   assign retire_to_spill    = retire_take && retire_ok && !retire_alloc && !retire_keep;
   assign freed_ok           = retire_take && retire_ok && !retire_alloc && !retire_drain;
 
-  always_comb begin
-    prefetch_push = '0;
-    if (retire_to_prefetch) prefetch_push[retire_class] = 1'b1;
-  end
+  mtc_alloc_prefetch #(
+      .PrefetchDepth(PrefetchDepth)
+  ) u_prefetch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (restore_clear),
+      .push_i       (retire_to_prefetch),
+      .push_class_i (retire_class),
+      .push_slot_i  (retire_index),
+      .pop_i        (prefetch_pop),
+      .pop_class_i  (pop_class),
+      .pop_slot_o   (pop_slot),
+      .probe_class_i(stage_class),
+      .probe_index_i(stage_index),
+      .probe_hit_o  (stage_in_prefetch),
+      .count_o      (prefetch_count),
+      .count_next_o (prefetch_count_next)
+  );
 
   // Spill queue of slots bound for a ring tail
   logic               spill_pop;
@@ -602,13 +476,15 @@ module mtc_alloc
   assign ring_aw_valid = !spill_empty && !ring_write_full
                        && 32'(write_error_count) + 32'(ring_write_count) + SaveLines + Ops
                           < WriteErrors;
-  assign ring_aw_line = ring_line[spill_class] + LineAddrW'(tail_q[spill_class][CountW-1:4]);
+  assign ring_aw_line = ring_line[spill_class] + LineAddrW'(tail[spill_class][CountW-1:4]);
 
   // Near port. Both save lines share one ID, so their responses come back in
   // line order and the response count names the line.
-  logic [1:0] cmd_lines_q;
-  logic [1:0] cmd_responses_q;
+  logic       cmd_line;
+  logic [1:0] cmd_responses;
+  logic       restore_ar_valid;
   logic       restore_ar_take;
+  logic       save_aw_valid;
   logic       save_aw_take;
   logic       restore_r_valid;
   logic       save_b_valid;
@@ -628,8 +504,8 @@ module mtc_alloc
       .refill_ar_valid_i     (refill_ar_valid),
       .refill_ar_line_i      (refill_ar_line),
       .refill_ar_take_o      (refill_ar_take),
-      .restore_ar_valid_i    (cmd_state_q == CmdRestoreRead && cmd_lines_q != 2'(SaveLines)),
-      .restore_ar_index_i    (cmd_lines_q[0]),
+      .restore_ar_valid_i    (restore_ar_valid),
+      .restore_ar_index_i    (cmd_line),
       .restore_ar_take_o     (restore_ar_take),
       .bitmap_aw_valid_i     (bitmap_aw_valid),
       .bitmap_aw_line_i      (bitmap_aw_line),
@@ -639,16 +515,16 @@ module mtc_alloc
       .bitmap_aw_take_o      (bitmap_aw_take),
       .ring_aw_valid_i       (ring_aw_valid),
       .ring_aw_line_i        (ring_aw_line),
-      .ring_aw_word_i        (tail_q[spill_class][3:0]),
+      .ring_aw_word_i        (tail[spill_class][3:0]),
       .ring_aw_index_i       (spill_index),
       .ring_aw_take_o        (spill_pop),
-      .save_aw_valid_i       (cmd_state_q == CmdSaveWrite && cmd_lines_q != 2'(SaveLines)),
-      .save_aw_index_i       (cmd_lines_q[0]),
+      .save_aw_valid_i       (save_aw_valid),
+      .save_aw_index_i       (cmd_line),
       .save_aw_take_o        (save_aw_take),
-      .head_i                (head_q),
-      .tail_i                (tail_q),
-      .count_i               (ring_count_q),
-      .bump_i                (bump_q),
+      .head_i                (head),
+      .tail_i                (tail),
+      .count_i               (ring_count),
+      .bump_i                (bump),
       .bitmap_r_valid_o      (bitmap_r_valid),
       .refill_r_valid_o      (refill_r_valid),
       .restore_r_valid_o     (restore_r_valid),
@@ -675,236 +551,120 @@ module mtc_alloc
       .slot_syndrome_i({retire_class, retire_index}),
       .read_valid_i((refill_r_valid || restore_r_valid) && r_error),
       .read_syndrome_i (refill_r_valid ? {refill_class, SectorW'(refill_ar_line)}
-                                     : {ClassW'(0), SectorW'(cmd_responses_q)}),
+                                     : {ClassW'(0), SectorW'(cmd_responses)}),
       .write_valid_i(((ring_b_valid || save_b_valid) && b_error) || bitmap_late_error),
       .write_syndrome_i(bitmap_late_error ? bitmap_late_syndrome
                       : ring_b_valid ? {ring_write_class, SectorW'(0)}
-                      : {ClassW'(0), SectorW'(cmd_responses_q)}),
+                      : {ClassW'(0), SectorW'(cmd_responses)}),
       .read_count_o(read_error_count),
       .write_count_o(write_error_count),
       .idle_o(errors_idle),
       .err_o(err_o)
   );
 
-
   // Save and restore
-  logic cmd_restore_q;
-  logic cmd_error_q;
   logic quiet;
+  logic restore_load;
 
-  assign quiet = !stage_valid_q && bitmap_empty && !refill_active && layout_ready && spill_empty
+  assign quiet = !stage_valid && bitmap_empty && !refill_active && layout_ready && spill_empty
                && ring_write_empty && errors_idle;
 
+  mtc_alloc_command #(
+      .SaveLines(SaveLines),
+      .CountW   (PrefetchCountW)
+  ) u_command (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cmd_i             (cmd_i),
+      .done_o            (cmd_done_o),
+      .quiet_i           (quiet),
+      .active_o          (cmd_active),
+      .prefetch_count_i  (prefetch_count),
+      .stage_ready_i     (stage_ready),
+      .stage_idle_i      (!stage_valid && bitmap_empty),
+      .spill_idle_i      (spill_empty && ring_write_empty),
+      .draining_o        (draining),
+      .drain_take_o      (drain_take),
+      .drain_class_o     (drain_class),
+      .save_aw_valid_o   (save_aw_valid),
+      .save_aw_take_i    (save_aw_take),
+      .save_b_valid_i    (save_b_valid),
+      .b_error_i         (b_error),
+      .restore_ar_valid_o(restore_ar_valid),
+      .restore_ar_take_i (restore_ar_take),
+      .restore_r_valid_i (restore_r_valid),
+      .r_error_i         (r_error),
+      .line_o            (cmd_line),
+      .responses_o       (cmd_responses),
+      .restore_clear_o   (restore_clear),
+      .restore_load_o    (restore_load)
+  );
+
+  // Per-class state
+  mtc_alloc_classes #(
+      .CountW        (CountW),
+      .TransitW      (TransitW),
+      .InboundW      (InboundW),
+      .PrefetchCountW(PrefetchCountW),
+      .EntryCountW   (EntryCountW)
+  ) u_classes (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .slots_i              (slots),
+      .refill_take_i        (refill_take),
+      .refill_class_i       (refill_class),
+      .refill_take_count_i  (refill_take_count),
+      .refill_head_next_i   (refill_head_next),
+      .refill_active_i      (refill_active),
+      .refill_held_i        (refill_held),
+      .spill_push_i         (retire_to_spill),
+      .spill_pop_i          (spill_pop),
+      .spill_class_i        (spill_class),
+      .ring_b_valid_i       (ring_b_valid),
+      .ring_b_class_i       (ring_write_class),
+      .entry_take_i         (entry_take),
+      .entry_class_i        (entry_class),
+      .entry_bump_i         (entry_bump),
+      .keep_take_i          (free_take && free_keep),
+      .keep_class_i         (free_class),
+      .retire_take_i        (retire_take),
+      .retire_alloc_i       (retire_alloc),
+      .retire_keep_i        (retire_keep),
+      .retire_class_i       (retire_class),
+      .prefetch_count_i     (prefetch_count),
+      .prefetch_count_next_i(prefetch_count_next),
+      .restore_clear_i      (restore_clear),
+      .restore_load_i       (restore_load),
+      .restore_half_i       (cmd_responses[0]),
+      .restore_data_i       (near_rsp_i.r.data),
+      .head_o               (head),
+      .tail_o               (tail),
+      .ring_count_o         (ring_count),
+      .bump_o               (bump),
+      .transit_o            (transit),
+      .refill_inbound_o     (refill_inbound),
+      .free_inbound_o       (free_inbound),
+      .stock_o              (stock),
+      .waiting_o            (waiting),
+      .frame_avail_o        (frame_avail_o),
+      .free_frames_o        (free_frames_o)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_state_q     <= CmdIdle;
-      cmd_lines_q     <= '0;
-      cmd_responses_q <= '0;
-      cmd_restore_q   <= 1'b0;
-      cmd_error_q     <= 1'b0;
+      enable_q <= 1'b0;
     end else begin
-      if (save_aw_take || restore_ar_take) cmd_lines_q <= cmd_lines_q + 1'b1;
-      if (save_b_valid || restore_r_valid) begin
-        cmd_responses_q <= cmd_responses_q + 1'b1;
-        if ((save_b_valid && b_error) || (restore_r_valid && r_error)) cmd_error_q <= 1'b1;
-      end
-
-      case (cmd_state_q)
-        CmdIdle: begin
-          if (cmd_i.valid) begin
-            cmd_state_q     <= CmdQuiesce;
-            cmd_restore_q   <= cmd_i.op == AllocCmdRestore;
-            cmd_error_q     <= 1'b0;
-            cmd_lines_q     <= '0;
-            cmd_responses_q <= '0;
-          end
-        end
-        CmdQuiesce: begin
-          if (quiet) cmd_state_q <= cmd_restore_q ? CmdRestoreRead : CmdDrain;
-        end
-        CmdDrain: begin
-          if (!drain_take && prefetch_count_q[drain_class] == '0 && !stage_valid_q
-              && bitmap_empty) begin
-            cmd_state_q <= CmdSpillWait;
-          end
-        end
-        CmdSpillWait: begin
-          if (spill_empty && ring_write_empty) cmd_state_q <= CmdSaveWrite;
-        end
-        CmdSaveWrite, CmdRestoreRead: begin
-          if (cmd_lines_q == 2'(SaveLines)) cmd_state_q <= CmdWait;
-        end
-        CmdWait: begin
-          if (cmd_responses_q == 2'(SaveLines)) cmd_state_q <= CmdDone;
-        end
-        CmdDone: cmd_state_q <= CmdIdle;
-        default: cmd_state_q <= CmdIdle;
-      endcase
+      enable_q <= cfg_i.enable;
     end
   end
 
-  assign cmd_done_o = '{valid: cmd_state_q == CmdDone, error: cmd_error_q};
-
-  // Per-class state updates
-  logic                                      restore_load;
-  logic                                      restore_clear;
-  logic [NumClasses-1:0][        CountW-1:0] ring_count_next;
-  logic [NumClasses-1:0][        CountW-1:0] tail_next;
-  logic [NumClasses-1:0][      TransitW-1:0] transit_next;
-  logic [NumClasses-1:0][      InboundW-1:0] refill_inbound_next;
-  logic [NumClasses-1:0][      InboundW-1:0] free_inbound_next;
-  logic [NumClasses-1:0][PrefetchCountW-1:0] prefetch_count_next;
-  logic [NumClasses-1:0]                     bump_step;
-  logic [NumClasses-1:0]                     bump_room_next;
-  logic [NumClasses-1:0][        CountW-1:0] slots_last_q;
-
-  assign restore_load  = restore_r_valid && !r_error;
-  assign restore_clear = cmd_state_q == CmdQuiesce && cmd_restore_q && quiet;
-
-  always_comb begin
-    for (int unsigned size_class = 0; size_class < NumClasses; size_class++) begin
-      ring_count_next[size_class] = ring_count_q[size_class];
-      if (refill_take && refill_class == ClassW'(size_class)) begin
-        ring_count_next[size_class] = ring_count_next[size_class] - CountW'(refill_take_count);
-      end
-      if (ring_b_valid && ring_write_class == ClassW'(size_class)) begin
-        ring_count_next[size_class] = ring_count_next[size_class] + 1'b1;
-      end
-      tail_next[size_class] = tail_q[size_class] + 1'b1;
-      if (tail_next[size_class] == slots[size_class]) tail_next[size_class] = '0;
-
-      transit_next[size_class] = transit_q[size_class]
-        + TransitW'(retire_to_spill && retire_class == ClassW'(size_class))
-        - TransitW'(ring_b_valid && ring_write_class == ClassW'(size_class));
-      refill_inbound_next[size_class] = refill_inbound_q[size_class]
-        + InboundW'(entry_take && entry_class == ClassW'(size_class))
-        - InboundW'(retire_take && retire_alloc && retire_class == ClassW'(size_class));
-      free_inbound_next[size_class] = free_inbound_q[size_class]
-        + InboundW'(free_take && free_keep && free_class == ClassW'(size_class))
-        - InboundW'(retire_take && retire_keep && retire_class == ClassW'(size_class));
-      prefetch_count_next[size_class] = prefetch_count_q[size_class]
-                                      + PrefetchCountW'(prefetch_push[size_class])
-                                      - PrefetchCountW'(prefetch_pop[size_class]);
-      if (restore_clear) begin
-        transit_next[size_class]        = '0;
-        prefetch_count_next[size_class] = '0;
-      end
-
-      // The bump pointer moves by one at most, so room after the step is
-      // room now unless the pointer sits on the last slot
-      bump_step[size_class] = entry_take && entry_bump && entry_class == ClassW'(size_class);
-      bump_room_next[size_class] = bump_q[size_class] < slots[size_class]
-                                 && !(bump_step[size_class] && bump_q[size_class] == slots_last_q[size_class]);
-    end
-  end
-
-  // Class flags for the next request. A restore loads the ring count and the
-  // bump pointer without them, so the flags are right again one cycle later,
-  // which is before the command ends and requests are taken.
+  // Freed slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slots_last_q <= '0;
-      stock_q      <= '0;
-      waiting_q    <= '0;
-    end else begin
-      for (int unsigned size_class = 0; size_class < NumClasses; size_class++) begin
-        slots_last_q[size_class] <= slots[size_class] - 1'b1;
-        stock_q[size_class] <= prefetch_count_next[size_class] != '0;
-        waiting_q[size_class]    <= ring_count_next[size_class] != '0
-                                 || transit_next[size_class] != '0
-                                 || bump_room_next[size_class]
-                                 || refill_inbound_next[size_class] != '0
-                                 || free_inbound_next[size_class] != '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_q         <= 1'b0;
-      head_q           <= '0;
-      tail_q           <= '0;
-      ring_count_q     <= '0;
-      bump_q           <= '0;
-      transit_q        <= '0;
-      prefetch_read_q  <= '0;
-      prefetch_write_q <= '0;
-      prefetch_count_q <= '0;
-      prefetch_valid_q <= '0;
-      refill_inbound_q <= '0;
-      free_inbound_q   <= '0;
-    end else begin
-      enable_q     <= cfg_i.enable;
-      ring_count_q <= ring_count_next;
-      for (int unsigned size_class = 0; size_class < NumClasses; size_class++) begin
-        // ring
-        if (refill_take && refill_class == ClassW'(size_class)) begin
-          head_q[size_class] <= refill_head_next;
-        end
-        if (spill_pop && spill_class == ClassW'(size_class)) begin
-          tail_q[size_class] <= tail_next[size_class];
-        end
-        transit_q[size_class] <= transit_next[size_class];
-
-        // bump
-        if (bump_step[size_class]) begin
-          bump_q[size_class] <= bump_q[size_class] + 1'b1;
-        end
-
-        // checks on their way into the prefetch
-        refill_inbound_q[size_class] <= refill_inbound_next[size_class];
-        free_inbound_q[size_class]   <= free_inbound_next[size_class];
-
-        // prefetch
-        if (prefetch_push[size_class]) begin
-          prefetch_valid_q[size_class][prefetch_write_q[size_class]] <= 1'b1;
-          prefetch_write_q[size_class] <= prefetch_write_q[size_class] + 1'b1;
-        end
-        if (prefetch_pop[size_class]) begin
-          prefetch_valid_q[size_class][prefetch_read_q[size_class]] <= 1'b0;
-          prefetch_read_q[size_class] <= prefetch_read_q[size_class] + 1'b1;
-        end
-        prefetch_count_q[size_class] <= prefetch_count_next[size_class];
-
-        // restore
-        if (restore_clear) begin
-          prefetch_read_q[size_class]  <= '0;
-          prefetch_write_q[size_class] <= '0;
-          prefetch_valid_q[size_class] <= '0;
-        end
-        if (restore_load && (size_class / 4) == 32'(cmd_responses_q[0])) begin
-          head_q[size_class]       <= CountW'(near_rsp_i.r.data[128*(size_class%4)+:32]);
-          tail_q[size_class]       <= CountW'(near_rsp_i.r.data[128*(size_class%4)+32+:32]);
-          ring_count_q[size_class] <= CountW'(near_rsp_i.r.data[128*(size_class%4)+64+:32]);
-          bump_q[size_class]       <= CountW'(near_rsp_i.r.data[128*(size_class%4)+96+:32]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned size_class = 0; size_class < NumClasses; size_class++) begin
-      if (prefetch_push[size_class]) begin
-        prefetch_slot_q[size_class][prefetch_write_q[size_class]] <= retire_index;
-      end
-    end
-  end
-
-  // Answers and frame supply
-  logic [FrameCountW-1:0] frames_unused;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_o              <= '0;
       frame_freed_o      <= 1'b0;
       slot_freed_o       <= 1'b0;
       slot_freed_class_o <= '0;
     end else begin
-      rsp_o.valid        <= answer_valid_q;
-      rsp_o.ok           <= answer_ok_q;
-      rsp_o.size_class   <= answer_class_q;
-      rsp_o.index        <= answer_index_q;
-      rsp_o.sector       <= answer_sector;
       frame_freed_o      <= freed_ok && retire_class == '0;
 
       // A slot is reported only once it retires, because until then a request
@@ -914,80 +674,23 @@ module mtc_alloc
     end
   end
 
-  // The free-frame sum has two wide terms (the ring count and the unused
-  // frames) and four narrow ones. The narrow ones are added first, in
-  // parallel with the subtract, and the three results meet in one carry-save
-  // step ahead of the last adder.
-  localparam int unsigned NarrowW = 8;
-
-  logic [    NarrowW-1:0] frames_refilling;
-  logic [    NarrowW-1:0] narrow_sum;
-  logic [FrameCountW-1:0] frames_narrow;
-  logic [FrameCountW-1:0] frames_sum;
-  logic [FrameCountW-1:0] frames_carry;
-
-  assign frames_unused = (bump_q[0] < slots[0]) ? FrameCountW'(slots[0] - bump_q[0]) : '0;
-  assign frames_refilling = NarrowW'(refill_inbound_q[0])
-                          + ((refill_active && refill_class == '0) ? NarrowW'(refill_held) : '0);
-  assign narrow_sum = NarrowW'(prefetch_count_q[0]) + frames_refilling + NarrowW'(transit_q[0]);
-  assign frames_narrow = FrameCountW'(narrow_sum);
-  assign frames_sum = frames_narrow ^ FrameCountW'(ring_count_q[0]) ^ frames_unused;
-  assign frames_carry     = ((frames_narrow & FrameCountW'(ring_count_q[0]))
-                             | (frames_narrow & frames_unused)
-                             | (FrameCountW'(ring_count_q[0]) & frames_unused)) << 1;
-
-  assign frame_avail_o = prefetch_count_q[0] != '0 || bump_q[0] < slots[0]
-                       || ring_count_q[0] != '0 || transit_q[0] != '0
-                       || refill_inbound_q[0] != '0 || (refill_active && refill_class == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_frames_o <= '0;
-    end else begin
-      free_frames_o <= frames_sum + frames_carry;
-    end
-  end
-
   // Assertions
   for (genvar size_class = 0; size_class < NumClasses; size_class++) begin : g_checks
-    `MTC_ASSERT(PrefetchInRange, prefetch_count_q[size_class] <= PrefetchCountW'(PrefetchDepth),
-                clk_i, rst_ni)
-    `MTC_ASSERT(PrefetchNoUnderflow,
-                !(prefetch_pop[size_class] && prefetch_count_q[size_class] == '0), clk_i, rst_ni)
-    `MTC_ASSERT(PrefetchNoOverflow,
-                !(prefetch_push[size_class] && !prefetch_pop[size_class]
-                && prefetch_count_q[size_class] == PrefetchCountW'(PrefetchDepth)),
-                clk_i, rst_ni)
     `MTC_ASSERT(PrefetchLevelInRange, prefetch_level[size_class] <= LevelW'(PrefetchDepth), clk_i,
                 rst_ni)
-    `MTC_ASSERT(PrefetchValidCount, $countones(prefetch_valid_q[size_class]
-                ) == 32'(prefetch_count_q[size_class]), clk_i, rst_ni)
-    `MTC_ASSERT(RefillInboundNoUnderflow,
-                !(retire_take && retire_alloc
-                && retire_class == ClassW'(size_class) && refill_inbound_q[size_class] == '0),
-                clk_i, rst_ni)
-    `MTC_ASSERT(StockMatchesCount, stock_q[size_class] == (prefetch_count_q[size_class] != '0),
-                clk_i, rst_ni)
     `MTC_ASSERT(WaitingMatchesState,
-                req_i.valid && layout_ready && !cmd_active |-> waiting_q[size_class]
-                == (ring_count_q[size_class] != '0 || transit_q[size_class] != '0
-                    || bump_q[size_class] < slots[size_class]
-                    || refill_inbound_q[size_class] != '0 || free_inbound_q[size_class] != '0),
-                clk_i, rst_ni)
-    `MTC_ASSERT(FreeInboundNoUnderflow,
-                !(retire_take && retire_keep
-                && retire_class == ClassW'(size_class) && free_inbound_q[size_class] == '0),
+                req_i.valid && layout_ready && !cmd_active |-> waiting[size_class]
+                == (ring_count[size_class] != '0 || transit[size_class] != '0
+                    || bump[size_class] < slots[size_class]
+                    || refill_inbound[size_class] != '0 || free_inbound[size_class] != '0),
                 clk_i, rst_ni)
   end
 
-  `MTC_ASSERT(CommandOnlyWhenIdle, cmd_i.valid |-> cmd_state_q == CmdIdle, clk_i, rst_ni)
   `MTC_ASSERT(ReadyOnlyWithValid, req_ready_o |-> req_i.valid, clk_i, rst_ni)
   `MTC_ASSERT(ReadErrorRoom, read_error_count <= 3'(ReadErrors), clk_i, rst_ni)
   `MTC_ASSERT_STABLE(RequestStable, req_i.valid, req_ready_o, req_i, clk_i, rst_ni)
   `MTC_ASSERT_STABLE(FreeStable, free_i.valid, free_ready_o, free_i, clk_i, rst_ni)
   `MTC_ASSERT(SpillPushHasRoom, !(retire_to_spill && spill_full), clk_i, rst_ni)
-  `MTC_ASSERT(AnswerTwoCyclesAfterTake, rsp_o.valid == $past(req_take, 2), clk_i, rst_ni)
-  `MTC_ASSERT(OneStageSource, $onehot0({drain_take, free_take, entry_take}), clk_i, rst_ni)
   `MTC_ASSERT(NoRequestWhileDraining, !(req_take && drain_take), clk_i, rst_ni)
 
   `MTC_COVER(FreeToRing, retire_to_spill && !retire_drain, clk_i, rst_ni)
@@ -995,38 +698,10 @@ module mtc_alloc
   `MTC_COVER(RequestWaitsForRefill, req_i.valid && !req_take && layout_ready && !cmd_active, clk_i,
              rst_ni)
   `MTC_COVER(DoubleFreeCaught, retire_take && retire_error == ErrAllocDoubleFree, clk_i, rst_ni)
-  `MTC_COVER(DoubleFreeInPrefetch, stage_push && stage_kind_q == OpFree && stage_in_prefetch,
-             clk_i, rst_ni)
-  `MTC_COVER(FreeHeldBySameSlot, stage_valid_q && stage_hold, clk_i, rst_ni)
   `MTC_COVER(DoubleUseCaught, retire_take && retire_error == ErrAllocDoubleUse, clk_i, rst_ni)
   `MTC_COVER(BumpRefill, entry_take && entry_bump, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // The carry-save sum is the base plus the product
-  logic [SectorW-1:0] answer_product;
-
-  assign answer_product = term_base + SectorW'(answer_index_q * ((answer_class_q == '0) ? SectorW'(1)
-                                                                 : SectorW'(answer_class_q)));
-
-  `MTC_ASSERT(SectorIsBasePlusProduct, answer_valid_q |-> answer_sector == answer_product, clk_i,
-              rst_ni)
-
-  // A slot never sits in a prefetch twice
-  logic push_in_prefetch;
-
-  always_comb begin
-    push_in_prefetch = 1'b0;
-    for (int unsigned entry = 0; entry < PrefetchDepth; entry++) begin
-      if (prefetch_valid_q[retire_class][entry]
-          && prefetch_slot_q[retire_class][entry] == retire_index
-          && !(prefetch_pop[retire_class] && PrefetchPtrW'(entry) == prefetch_read_q[retire_class])) begin
-        push_in_prefetch = 1'b1;
-      end
-    end
-  end
-
-  `MTC_ASSERT(NoSlotTwiceInPrefetch, !(retire_to_prefetch && push_in_prefetch), clk_i, rst_ni)
-
   // A slot handed out must come back through a free before it is handed out
   // again. The check keeps the last slot of each class.
   logic [NumClasses-1:0]              last_valid_q;

@@ -1,7 +1,7 @@
-// Prefetch refill. A class with room for a ring line reads the line at its
+// Prefetch refill. A class with room for a refill reads the ring line at its
 // ring head and hands the entries out one a cycle. A class whose ring is empty
 // takes fresh slots from its bump pointer instead, one at a time, until its
-// prefetch holds a ring line's worth. Every entry still has its bitmap check
+// prefetch reaches the bump depth. Every entry still has its bitmap check
 // ahead of it.
 module mtc_alloc_refill
   import mtc_pkg::*;
@@ -9,11 +9,20 @@ module mtc_alloc_refill
     parameter int unsigned LineAddrW = NearAddrW - 6,
     parameter int unsigned CountW = SectorCountW,
     parameter int unsigned LevelW = 7,
-    parameter int unsigned PrefetchDepth = 32,
+    parameter int unsigned PrefetchDepth = mtc_pkg::PrefetchDepth,
     parameter int unsigned RingLineEntries = 16,
     parameter int unsigned FrameBumpDepth = 8,
     parameter int unsigned SlotBumpDepth = 4,
-    localparam int unsigned EntryCountW = $clog2(RingLineEntries + 1)
+    localparam int unsigned EntryCountW = $clog2(RingLineEntries + 1),
+    // A refill, from the ring or the bump pointer, fills at most half the
+    // prefetch. At the full depth this is a whole ring line.
+    localparam int unsigned RefillEntries = (PrefetchDepth / 2 < RingLineEntries)
+                                          ? PrefetchDepth / 2 : RingLineEntries,
+    localparam int unsigned RefillW = $clog2(RefillEntries),
+    localparam int unsigned FrameBump = (PrefetchDepth / 2 < FrameBumpDepth)
+                                      ? PrefetchDepth / 2 : FrameBumpDepth,
+    localparam int unsigned SlotBump = (PrefetchDepth / 2 < SlotBumpDepth)
+                                     ? PrefetchDepth / 2 : SlotBumpDepth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -70,9 +79,9 @@ module mtc_alloc_refill
   logic          [  LineAddrW-1:0] line_q;
   logic          [  NearDataW-1:0] data_q;
 
-  // Ring pick: the lowest class with ring entries and room for a line. We
-  // leave one more place than a line needs, because a free can reserve a place
-  // in the cycle the pick is made.
+  // Ring pick: the lowest class with ring entries and room for a refill. We
+  // leave one more place than a refill needs, because a free can reserve a
+  // place in the cycle the pick is made.
   logic                            pick;
   logic          [     ClassW-1:0] pick_class;
 
@@ -81,7 +90,7 @@ module mtc_alloc_refill
     pick_class = '0;
     for (int unsigned size_class = NumClasses; size_class > 0; size_class--) begin
       if (ring_count_i[size_class-1] != '0
-          && level_i[size_class-1] < LevelW'(PrefetchDepth - RingLineEntries)) begin
+          && level_i[size_class-1] < LevelW'(PrefetchDepth - RefillEntries)) begin
         pick       = 1'b1;
         pick_class = ClassW'(size_class - 1);
       end
@@ -100,7 +109,7 @@ module mtc_alloc_refill
     bump_class = '0;
     for (int unsigned size_class = NumClasses; size_class > 0; size_class--) begin
       logic [LevelW-1:0] depth;
-      depth = (size_class == 1) ? LevelW'(FrameBumpDepth) : LevelW'(SlotBumpDepth);
+      depth = (size_class == 1) ? LevelW'(FrameBump) : LevelW'(SlotBump);
       if (bump_i[size_class-1] < slots_i[size_class-1] && ring_count_i[size_class-1] == '0
           && level_i[size_class-1] < depth && !busy_i[size_class-1]
           && !(state_q != RefillIdle && class_q == ClassW'(size_class - 1))) begin
@@ -110,10 +119,11 @@ module mtc_alloc_refill
     end
   end
 
-  // Entries up to the end of the line, the end of the ring or the last entry.
-  // The three candidate heads are formed in parallel with the compares, so
-  // the path holds one subtract and one compare rather than a subtract, an
-  // add and a compare in a row.
+  // Entries up to the end of the refill block, the end of the ring or the
+  // last entry. A block is a ring line at the full depth and an aligned part
+  // of one below it. The three candidate heads are formed in parallel with
+  // the compares, so the path holds one subtract and one compare rather than
+  // a subtract, an add and a compare in a row.
   logic [     CountW-1:0] head;
   logic [     CountW-1:0] to_wrap;
   logic [     CountW-1:0] ring_count;
@@ -127,8 +137,8 @@ module mtc_alloc_refill
   assign head        = head_i[class_q];
   assign to_wrap     = slots_i[class_q] - head;
   assign ring_count  = ring_count_i[class_q];
-  assign line_rest   = EntryCountW'(RingLineEntries) - EntryCountW'(head[3:0]);
-  assign line_end    = {head[CountW-1:4] + 1'b1, 4'd0};
+  assign line_rest   = EntryCountW'(RefillEntries) - EntryCountW'(head[RefillW-1:0]);
+  assign line_end    = {head[CountW-1:RefillW] + 1'b1, RefillW'(0)};
   assign ring_end    = head + ring_count;
   assign wrap_first  = to_wrap < CountW'(line_rest) || to_wrap == CountW'(line_rest);
   assign count_first = ring_count < CountW'(line_rest) && ring_count < to_wrap;

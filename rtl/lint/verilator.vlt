@@ -24,3 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/mtc_meta_pkg.sv" -match "*addr*"
 lint_off -rule UNUSEDSIGNAL -file "*/mtc_alloc_*.sv" -match "*cfg_i*"
 // The background flags of the merged near request steer the arbiter only and never leave the block
 lint_off -rule UNUSEDSIGNAL -file "*/mtc_top.sv" -match "*near_req*"
+// Size parameters of the allocator and the migration engine share the name of the package constant they default to
+lint_off -rule VARHIDDEN -file "*" -match "*'PrefetchDepth'"
+lint_off -rule VARHIDDEN -file "*" -match "*'Jobs'"

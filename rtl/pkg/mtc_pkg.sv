@@ -34,6 +34,7 @@ package mtc_pkg;
   localparam int unsigned ClassW = 3;
   localparam int unsigned NumClasses = 8;
   localparam int unsigned MaxFarClass = 7;
+  localparam int unsigned PrefetchDepth = 32;
   localparam int unsigned StreamLenW = 12;
   localparam int unsigned StreamMaxBytes = MaxFarClass * SectorBytes;
   localparam int unsigned FarBeatBytes = FarDataW / 8;

@@ -300,13 +300,13 @@ module tb_alloc;
   longint unsigned taken_worst = 0;
 
   function automatic bit prefetch_holds_slot(input int size_class);
-    return dut.prefetch_count_q[size_class] != '0 && dut.layout_ready && !dut.cmd_active;
+    return dut.u_prefetch.count_q[size_class] != '0 && dut.layout_ready && !dut.cmd_active;
   endfunction
 
   function automatic bit in_prefetch(input int size_class, input longint unsigned index);
-    for (int entry = 0; entry < 32; entry++) begin
-      if (dut.prefetch_valid_q[size_class][entry]
-          && longint'(dut.prefetch_slot_q[size_class][entry]) == index) begin
+    for (int entry = 0; entry < PrefetchDepth; entry++) begin
+      if (dut.u_prefetch.valid_q[size_class][entry]
+          && longint'(dut.u_prefetch.slot_q[size_class][entry]) == index) begin
         return 1;
       end
     end
@@ -697,9 +697,9 @@ module tb_alloc;
       end
       wait_queues();
       start = cycle;
-      while (dut.prefetch_count_q[size_class] < 4 && cycle - start < 5000) @(posedge clk);
-      check(dut.prefetch_count_q[size_class] >= 4,
-            $sformatf("class %0d prefetch holds %0d slots", size_class, dut.prefetch_count_q[size_class]));
+      while (dut.u_prefetch.count_q[size_class] < 4 && cycle - start < 5000) @(posedge clk);
+      check(dut.u_prefetch.count_q[size_class] >= 4,
+            $sformatf("class %0d prefetch holds %0d slots", size_class, dut.u_prefetch.count_q[size_class]));
       answers_before = fast_answers;
       @(negedge clk);
       for (int request = 0; request < 4; request++) alloc_queue.push_back(size_class);
@@ -753,9 +753,9 @@ module tb_alloc;
     start = cycle;
     found = 0;
     while (!found && cycle - start < 5000) begin
-      for (int entry = 0; entry < 32 && !found; entry++) begin
-        if (dut.prefetch_valid_q[3][entry]) begin
-          unused_slot = longint'(dut.prefetch_slot_q[3][entry]);
+      for (int entry = 0; entry < PrefetchDepth && !found; entry++) begin
+        if (dut.u_prefetch.valid_q[3][entry]) begin
+          unused_slot = longint'(dut.u_prefetch.slot_q[3][entry]);
           found = !owned[3].exists(unused_slot);
         end
       end
