@@ -24,6 +24,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/mtc_meta_pkg.sv" -match "*addr*"
 lint_off -rule UNUSEDSIGNAL -file "*/mtc_alloc_*.sv" -match "*cfg_i*"
 // The background flags of the merged near request steer the arbiter only and never leave the block
 lint_off -rule UNUSEDSIGNAL -file "*/mtc_top.sv" -match "*near_req*"
-// Size parameters of the allocator and the migration engine share the name of the package constant they default to
+// Size parameters of the allocator and the migration engine share the name of the package constant they default to,
+// and the migration modules derive their own job number width from theirs
 lint_off -rule VARHIDDEN -file "*" -match "*'PrefetchDepth'"
 lint_off -rule VARHIDDEN -file "*" -match "*'Jobs'"
+lint_off -rule VARHIDDEN -file "*/mtc_migrate*.sv" -match "*'JobW'"

@@ -1,11 +1,14 @@
-// Migration engine. Four job slots, one per lock-table entry, run demand
+// Migration engine. Job slots, one per lock-table entry, run demand
 // promotions, serve jobs, zero fills, demotions and background promotions.
 // They share the stream buffers, the compressor, both memory ports and one
 // delayed free path, and the CLOCK sweep feeds the background jobs under a
 // token-bucket cap.
 module mtc_migrate
   import mtc_pkg::*;
-(
+#(
+    parameter  int unsigned Jobs = mtc_pkg::Jobs,
+    localparam int unsigned JobW = $clog2(Jobs)
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input mtc_cfg_t cfg_i,
@@ -70,6 +73,13 @@ module mtc_migrate
 
   import mtc_migrate_pkg::*;
 
+  if (Jobs != 2 && Jobs != 4) begin : g_jobs
+    $error("Jobs must be 2 or 4");
+  end
+
+  // One job slot always stays free for demand jobs
+  localparam int unsigned BackgroundJobs = (MaxBackgroundJobs < Jobs) ? MaxBackgroundJobs : Jobs - 1;
+
   localparam int unsigned MetaRequesters = Jobs + 1;
   localparam int unsigned MetaPickW = $clog2(MetaRequesters);
 
@@ -109,7 +119,7 @@ module mtc_migrate
   end
 
   for (genvar j = 0; j < Jobs; j++) begin : g_job
-    assign job_start[j] = job_start_i.valid && (job_start_i.job == JobW'(j));
+    assign job_start[j] = job_start_i.valid && (job_start_i.job == $bits(job_start_i.job)'(j));
 
     mtc_migrate_job #(
         .Slot(j)
@@ -316,7 +326,9 @@ module mtc_migrate
 
   assign background_start = job_start_i.valid && (job_start_i.kind inside {JobDemote, JobPromoteBg});
 
-  mtc_migrate_bucket u_bucket (
+  mtc_migrate_bucket #(
+      .Jobs(Jobs)
+  ) u_bucket (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (cfg_i.enable),
@@ -327,7 +339,7 @@ module mtc_migrate
       .reserve_i     (reserve),
       .reserve_drop_i(reserve_drop),
       .start_i       (background_start),
-      .start_job_i   (job_start_i.job),
+      .start_job_i   (JobW'(job_start_i.job)),
       .admit_i       (admit),
       .admit_job_i   (admit_job),
       .admit_bytes_i (admit_bytes),
@@ -336,7 +348,9 @@ module mtc_migrate
       .issue_bytes_i (issue_bytes)
   );
 
-  mtc_migrate_stream u_stream (
+  mtc_migrate_stream #(
+      .Jobs(Jobs)
+  ) u_stream (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .ctl_i           (ctl),
@@ -369,7 +383,9 @@ module mtc_migrate
       .fwd_o           (fwd_o)
   );
 
-  mtc_migrate_frame_writer u_frame_writer (
+  mtc_migrate_frame_writer #(
+      .Jobs(Jobs)
+  ) u_frame_writer (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .ctl_i             (ctl),
@@ -388,7 +404,9 @@ module mtc_migrate
       .write_ready_i     (write_ready)
   );
 
-  mtc_migrate_demote u_demote (
+  mtc_migrate_demote #(
+      .Jobs(Jobs)
+  ) u_demote (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ctl_i         (ctl),
@@ -409,7 +427,9 @@ module mtc_migrate
       .comp_release_o(comp_release_o)
   );
 
-  mtc_migrate_near u_near (
+  mtc_migrate_near #(
+      .Jobs(Jobs)
+  ) u_near (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .frame_base_i       (cfg_i.frame_base),
@@ -441,7 +461,9 @@ module mtc_migrate
       .near_rsp_i         (near_rsp_i)
   );
 
-  mtc_migrate_far u_far (
+  mtc_migrate_far #(
+      .Jobs(Jobs)
+  ) u_far (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .ctl_i              (ctl),
@@ -504,7 +526,9 @@ module mtc_migrate
 
   logic free_idle;
 
-  mtc_migrate_free u_free (
+  mtc_migrate_free #(
+      .Jobs(Jobs)
+  ) u_free (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .job_free_i         (job_free),
@@ -554,7 +578,7 @@ module mtc_migrate
     end
   end
 
-  assign background_full = (background_count >= (JobW + 1)'(MaxBackgroundJobs));
+  assign background_full = (background_count >= (JobW + 1)'(BackgroundJobs));
 
   // Dry classes, registered off the allocator answer. The refill generation
   // of the class is taken with the answer, so the sweep can tell whether a
@@ -794,8 +818,7 @@ module mtc_migrate
   `MTC_ASSERT(JobOpsNeverRetried, retried == '0, clk_i, rst_ni)
   `MTC_ASSERT(StartOnFreeSlot, started_busy == '0, clk_i, rst_ni)
 
-  `MTC_ASSERT(BackgroundJobsCapped, background_count <= (JobW + 1)'(MaxBackgroundJobs), clk_i,
-              rst_ni)
+  `MTC_ASSERT(BackgroundJobsCapped, background_count <= (JobW + 1)'(BackgroundJobs), clk_i, rst_ni)
   `MTC_ASSERT(FarReadAlwaysReady, far_req_o.r_ready |=> far_req_o.r_ready, clk_i, rst_ni)
   `MTC_ASSERT(AllocAnswerExpected, alloc_rsp_i.valid |-> !alloc_order_empty, clk_i, rst_ni)
   `MTC_ASSERT_STABLE(MetaRequestStable, meta_req_o.valid, meta_req_ready_i, meta_req_o, clk_i,

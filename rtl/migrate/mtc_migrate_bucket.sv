@@ -7,7 +7,10 @@
 module mtc_migrate_bucket
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
-(
+#(
+    parameter  int unsigned Jobs = mtc_pkg::Jobs,
+    localparam int unsigned JobW = $clog2(Jobs)
+) (
     input logic                clk_i,
     input logic                rst_ni,
     input logic                enable_i,
@@ -204,6 +207,16 @@ module mtc_migrate_bucket
 
   assign depth_changed = (depth_q != ceiling);
 
+  // Jobs are summed in pairs first, as two adders side by side
+  logic [NeedW-1:0] remaining_sum;
+
+  always_comb begin
+    remaining_sum = '0;
+    for (int pair = 0; pair < Jobs / 2; pair++) begin
+      remaining_sum = remaining_sum + (NeedW'(remaining_q[2*pair]) + NeedW'(remaining_q[2*pair+1]));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
@@ -215,14 +228,12 @@ module mtc_migrate_bucket
       depth_q    <= '0;
       limit_q    <= '0;
     end else begin
-      reserved_q <= (NeedW'(remaining_q[0]) + NeedW'(remaining_q[1]))
-                  + (NeedW'(remaining_q[2]) + NeedW'(remaining_q[3]))
-                  + (pending_q ? NeedW'(AdmitBytes) : '0);
-      held_q <= reserved_q + NeedW'(debt_q);
-      need_q <= reserved_q + (NeedW'(debt_q) + NeedW'(AdmitBytes));
-      room_q <= level_q >= LevelW'(need_q);
-      depth_q <= ceiling;
-      limit_q <= (LevelW'(held_q) > ceiling) ? LevelW'(held_q) : ceiling;
+      reserved_q <= remaining_sum + (pending_q ? NeedW'(AdmitBytes) : '0);
+      held_q     <= reserved_q + NeedW'(debt_q);
+      need_q     <= reserved_q + (NeedW'(debt_q) + NeedW'(AdmitBytes));
+      room_q     <= level_q >= LevelW'(need_q);
+      depth_q    <= ceiling;
+      limit_q    <= (LevelW'(held_q) > ceiling) ? LevelW'(held_q) : ceiling;
       if (reserve_i || depth_changed) cooldown_q <= CooldownW'(Cooldown);
       else if (cooldown_q != '0) cooldown_q <= cooldown_q - 1'b1;
       if (reserve_i) settle_q <= CooldownW'(Cooldown);

@@ -6,7 +6,10 @@
 module mtc_migrate_demote
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
-(
+#(
+    parameter  int unsigned Jobs = mtc_pkg::Jobs,
+    localparam int unsigned JobW = $clog2(Jobs)
+) (
     input logic clk_i,
     input logic rst_ni,
 

@@ -6,7 +6,10 @@
 module mtc_migrate_far
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
-(
+#(
+    parameter  int unsigned Jobs = mtc_pkg::Jobs,
+    localparam int unsigned JobW = $clog2(Jobs)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -412,8 +415,13 @@ module mtc_migrate_far
   // Checks
   `MTC_ASSERT(FarReadReady, far_rsp_i.r_valid |-> far_req_o.r_ready, clk_i, rst_ni)
   `MTC_ASSERT(FarWriteReady, far_rsp_i.b_valid |-> far_req_o.b_ready, clk_i, rst_ni)
-  `MTC_ASSERT(OneWriter, $onehot0({ctl_i[0].far_write_req, ctl_i[1].far_write_req,
-                                   ctl_i[2].far_write_req, ctl_i[3].far_write_req}), clk_i, rst_ni)
+  logic [Jobs-1:0] write_request;
+
+  always_comb begin
+    for (int j = 0; j < Jobs; j++) write_request[j] = ctl_i[j].far_write_req;
+  end
+
+  `MTC_ASSERT(OneWriter, $onehot0(write_request), clk_i, rst_ni)
   `MTC_ASSERT(ReadOnlyOwnIds, r_fire |-> read_count_q[r_job] != '0, clk_i, rst_ni)
   `MTC_ASSERT(WriteOnlyOwnIds, b_fire |-> write_count_q[b_job] != '0, clk_i, rst_ni)
   `MTC_ASSERT(

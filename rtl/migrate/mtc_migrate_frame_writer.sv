@@ -4,7 +4,10 @@
 module mtc_migrate_frame_writer
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
-(
+#(
+    parameter  int unsigned Jobs = mtc_pkg::Jobs,
+    localparam int unsigned JobW = $clog2(Jobs)
+) (
     input logic clk_i,
     input logic rst_ni,
 

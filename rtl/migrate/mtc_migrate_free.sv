@@ -7,8 +7,10 @@ module mtc_migrate_free
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
 #(
-    parameter int unsigned QueueDepth = FreeQueueDepth,
-    parameter int unsigned Reserve    = FreeReserve
+    parameter  int unsigned Jobs       = mtc_pkg::Jobs,
+    parameter  int unsigned QueueDepth = FreeQueueDepth,
+    parameter  int unsigned Reserve    = 2 * Jobs,
+    localparam int unsigned JobW       = $clog2(Jobs)
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -5,7 +5,10 @@
 module mtc_migrate_near
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
-(
+#(
+    parameter  int unsigned Jobs = mtc_pkg::Jobs,
+    localparam int unsigned JobW = $clog2(Jobs)
+) (
     input logic                 clk_i,
     input logic                 rst_ni,
     input logic [NearAddrW-1:0] frame_base_i,

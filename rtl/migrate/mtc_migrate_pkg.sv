@@ -24,7 +24,6 @@ package mtc_migrate_pkg;
 
   // Delayed free queue
   localparam int unsigned FreeQueueDepth = 16;
-  localparam int unsigned FreeReserve = 2 * Jobs;
 
   // Token bucket: admissions at the stream buffer and the compressor,
   // bursts issued on the near read, near write, far read and far write paths

@@ -7,7 +7,10 @@
 module mtc_migrate_stream
   import mtc_pkg::*;
   import mtc_migrate_pkg::*;
-(
+#(
+    parameter  int unsigned Jobs = mtc_pkg::Jobs,
+    localparam int unsigned JobW = $clog2(Jobs)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -165,7 +168,7 @@ module mtc_migrate_stream
     start_o           = '0;
     start_o.valid     = !start_queue_empty && !start_drop;
     start_o.buffer    = buffer_q[start_head];
-    start_o.job       = start_head;
+    start_o.job       = $bits(start_o.job)'(start_head);
     start_o.forward   = (ctl_i[start_head].kind == JobPromoteRead);
     start_o.fwd_tag   = ctl_i[start_head].fwd_tag;
     start_o.fwd_first = ctl_i[start_head].fwd_first;
@@ -324,6 +327,10 @@ module mtc_migrate_stream
   end
 
   // Job bookkeeping
+  logic [JobW-1:0] done_job;
+
+  assign done_job = JobW'(done_i.job);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owner_valid_q        <= '0;
@@ -381,11 +388,11 @@ module mtc_migrate_stream
 
       // decode finished, buffer free
       if (done_i.valid) begin
-        has_buffer_q[done_i.job]            <= 1'b0;
-        started_q[done_i.job]               <= 1'b0;
-        owner_valid_q[buffer_q[done_i.job]] <= 1'b0;
-        done_pending_q[done_i.job]          <= 1'b1;
-        done_code_q[done_i.job]             <= done_i.code;
+        has_buffer_q[done_job]            <= 1'b0;
+        started_q[done_job]               <= 1'b0;
+        owner_valid_q[buffer_q[done_job]] <= 1'b0;
+        done_pending_q[done_job]          <= 1'b1;
+        done_code_q[done_job]             <= done_i.code;
       end
 
       // marks
@@ -460,10 +467,10 @@ module mtc_migrate_stream
   assign fwd_o       = fwd_q;
 
   // Checks
-  `MTC_ASSERT(DoneHasBuffer, done_i.valid |-> has_buffer_q[done_i.job] && started_q[done_i.job],
-              clk_i, rst_ni)
-  `MTC_ASSERT(DoneInOrder, done_i.valid |-> !decode_queue_empty && decode_head == done_i.job,
-              clk_i, rst_ni)
+  `MTC_ASSERT(DoneHasBuffer, done_i.valid |-> has_buffer_q[done_job] && started_q[done_job], clk_i,
+              rst_ni)
+  `MTC_ASSERT(DoneInOrder, done_i.valid |-> !decode_queue_empty && decode_head == done_job, clk_i,
+              rst_ni)
   `MTC_ASSERT(LineHasDecode, line_i.valid |-> !decode_queue_empty, clk_i, rst_ni)
   `MTC_ASSERT(BufferOwnerConsistent,
               (owner_valid_q[0] && owner_valid_q[1]) |-> owner_job_q[0] != owner_job_q[1], clk_i,
