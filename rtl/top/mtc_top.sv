@@ -2,7 +2,11 @@
 // every unit sees the synchronized reset only.
 module mtc_top
   import mtc_pkg::*;
-(
+#(
+    // allocator and migration engine
+    parameter int unsigned PrefetchDepth = mtc_pkg::PrefetchDepth,
+    parameter int unsigned Jobs          = mtc_pkg::Jobs
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -331,7 +335,9 @@ module mtc_top
   );
 
   // Allocator
-  mtc_alloc u_alloc (
+  mtc_alloc #(
+      .PrefetchDepth(PrefetchDepth)
+  ) u_alloc (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .cfg_i             (cfg),
@@ -353,7 +359,9 @@ module mtc_top
   );
 
   // Migration engine
-  mtc_migrate u_migrate (
+  mtc_migrate #(
+      .Jobs(Jobs)
+  ) u_migrate (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .cfg_i               (cfg),
