@@ -4,8 +4,9 @@ Allocator
 The allocator hands out near frames and far slots to the migration engine and
 takes them back. Class 0 holds the near frames, and classes 1 to 7 hold far
 slots of 1 to 7 contiguous 512-byte sectors. Each class keeps its free slots in
-three places: a 32-entry prefetch on chip, a free ring in the near tier, and a
-bump pointer below which every slot has been handed out at least once. Slots
+three places: a prefetch on chip (32 entries, see Prefetch depth), a free
+ring in the near tier, and a bump pointer below which every slot has been
+handed out at least once. Slots
 at or above the bump pointer have never been used, so no ring needs
 initializing after a cold start.
 
@@ -135,8 +136,11 @@ the entries from the head to the end of that line, to the end of the ring, or
 to the last entry, whichever comes first. One ring refill is in flight at a
 time, and the lowest class that needs one goes first. A class whose ring is
 empty takes slots from its bump pointer instead, one at a time, until its
-prefetch holds 16. Refills run only while ``ENABLE`` is set, or while a
-request waits, because the layout and the bitmap may not be set up before.
+prefetch holds 8 frames (class 0) or 4 slots (classes 1 to 7). Bump refills
+are kept this shallow because each one is a bitmap access that competes with
+host traffic on the near port. Refills run only while ``ENABLE`` is set, or
+while a request waits, because the layout and the bitmap may not be set up
+before.
 
 Each slot on its way into the prefetch is first checked against N and the
 bump pointer (``ErrAllocRange``), then its bitmap bit is read. A set bit is a
@@ -178,6 +182,28 @@ its dry page table in step with the allocator.
 their way from the ring or the bump pointer into the prefetch, on their way
 to the ring, and above the bump pointer. A frame freed into the prefetch is
 counted once its checks have passed. The count lags the events by one cycle.
+
+Prefetch depth
+--------------
+
+The prefetch depth is the ``PrefetchDepth`` parameter of ``mtc_alloc`` and
+``mtc_top``, 32 by default. Every test runs at 32. Legal values are 4, 8, 16
+and 32, and any other value stops elaboration with an error.
+
+A refill, from the ring or the bump pointer, never fills more than half the
+prefetch. Below a depth of 32 a ring refill therefore reads the ring line at
+the head but takes only the entries up to the next aligned block of
+``PrefetchDepth / 2`` entries, and a class is refilled from its ring once its
+level is below ``PrefetchDepth / 2``. The bump depths of 8 and 4 are capped
+at ``PrefetchDepth / 2`` in the same way. For example, at a depth of 4 a ring
+holding slots at positions 6 to 11 refills two entries at a time (6 and 7,
+then 8 and 9), reading the same ring line each time, and a class with an empty
+ring bump-refills up to two slots.
+
+The formal proofs of the allocator (``alloc.sby``) run at a depth of 4,
+which keeps the slot rule runs short enough for CI. They do not cover the
+shipped depth, where a ring refill takes up to a whole line of 16 entries.
+That case is left to the unit bench and the top-level tests, which run at 32.
 
 Bitmap ordering
 ---------------

@@ -1,8 +1,8 @@
 Migration engine
 ================
 
-The migration engine runs every job of the page protocol in four job slots,
-one per lock-table entry. Demand jobs (demand promotions, serve jobs and zero
+The migration engine runs every job of the page protocol in four job slots
+(see Number of job slots), one per lock-table entry. Demand jobs (demand promotions, serve jobs and zero
 fills) are started by host requests. Background jobs (demotions and background
 promotions) are started by the CLOCK sweep, at most three at a time. This
 section gives what the engine does that can be seen at the ports and in the
@@ -382,3 +382,25 @@ first, the demand request waits for the unlock and replays. A background
 promotion that finds free frames at or below ``HIGH_WATERMARK`` when it
 starts unlocks without taking a frame, so it never competes with a write
 waiting for one.
+
+Number of job slots
+-------------------
+
+The number of job slots is the ``Jobs`` parameter of ``mtc_migrate`` and
+``mtc_top``, 4 by default, and every test runs with 4. The legal values are
+2 and 4, and any other value stops elaboration with an error. Every
+sub-module that holds per-job state takes the same parameter, and job numbers
+in the port structs keep their full width, with the upper bits zero when
+fewer jobs are built.
+
+Two rules scale with the parameter:
+
+* At most ``min(3, Jobs - 1)`` background jobs run at a time, so one slot
+  always stays free for demand jobs. With 2 slots that is one background job.
+* The delayed free queue keeps 2 places per job slot for job frees, and a
+  ``RELEASE`` command is taken only while the rest of the queue has room.
+
+The lock table has one entry per job slot, so the metadata unit must be built
+with the same number of lock entries. The sweep keeps its table of pending
+demotions at 4 entries whatever the parameter, which is more than 2 slots
+need.
