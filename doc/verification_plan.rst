@@ -403,7 +403,8 @@ A failed, undecided or timed-out proof fails the target, except one marked
      - a slot is handed out at most once until its holder frees it, whatever
        the ring entries, the restored pointers and the start contents of the
        bitmap
-     - full size, one watched slot, only its class given slots
+     - full size except a prefetch depth of 4, one watched slot, only its
+       class given slots
      - smtbmc bitwuzla, k-induction over 1 step, with the helper invariants
        of the five ``alloc_*`` proofs below assumed, in four runs
      - unbounded
