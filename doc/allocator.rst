@@ -198,7 +198,8 @@ level is below ``PrefetchDepth / 2``. The bump depths of 8 and 4 are capped
 at ``PrefetchDepth / 2`` in the same way. For example, at a depth of 4 a ring
 holding slots at positions 6 to 11 refills two entries at a time (6 and 7,
 then 8 and 9), reading the same ring line each time, and a class with an empty
-ring bump-refills up to two slots.
+ring bump-refills up to two slots. A failed refill read then drops only the
+two entries of its block, and the next block of the same line is read again.
 
 The formal proofs of the allocator (``alloc.sby``) run at a depth of 4,
 which keeps the slot rule runs short enough for CI. They do not cover the
@@ -244,7 +245,8 @@ reported as ``ErrNearSlverr``, with these syndromes:
      - Syndrome and effect
    * - Refill read
      - class in bits 31:29, low bits of the ring line address below. The
-       entries of that line are dropped.
+       entries that refill would have taken are dropped, which at the full
+       depth is the rest of the line.
    * - Ring entry write
      - class in bits 31:29, zero below. The entry still counts, and the
        bitmap check catches whatever stale index it holds.
