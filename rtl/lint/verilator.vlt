@@ -30,3 +30,8 @@ lint_off -rule VARHIDDEN -file "*/mtc_meta*.sv"
 lint_off -rule VARHIDDEN -file "*/mtc_ctrl*.sv"
 lint_off -rule VARHIDDEN -file "*/mtc_top.sv"
 lint_off -rule VARHIDDEN -file "*/mtc_comp*.sv" -match "*'HashEntries'*"
+// Size parameters of the allocator and the migration engine share the name of the package constant they default to,
+// and the migration modules derive their own job number width from theirs
+lint_off -rule VARHIDDEN -file "*" -match "*'PrefetchDepth'"
+lint_off -rule VARHIDDEN -file "*" -match "*'Jobs'"
+lint_off -rule VARHIDDEN -file "*/mtc_migrate*.sv" -match "*'JobW'"

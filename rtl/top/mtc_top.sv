@@ -20,7 +20,11 @@ module mtc_top
     parameter int unsigned ErrLogEntries = mtc_pkg::ErrLogEntries,
 
     // compressor
-    parameter int unsigned HashEntries = mtc_comp_pkg::HashEntries
+    parameter int unsigned HashEntries = mtc_comp_pkg::HashEntries,
+
+    // allocator and migration engine
+    parameter int unsigned PrefetchDepth = mtc_pkg::PrefetchDepth,
+    parameter int unsigned Jobs          = mtc_pkg::Jobs
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -141,6 +145,12 @@ module mtc_top
     output logic irq_o
 );
   `include "mtc_assert.svh"
+
+  // The metadata unit hands out job slots sized by the package, so the block
+  // takes only the package's job count until that unit has its own parameter
+  if (Jobs != mtc_pkg::Jobs) begin : g_bad_jobs
+    $error("mtc_top: Jobs must be %0d", mtc_pkg::Jobs);
+  end
 
   logic                              rst_n;
   logic                              rst_early_n;
@@ -363,7 +373,9 @@ module mtc_top
   );
 
   // Allocator
-  mtc_alloc u_alloc (
+  mtc_alloc #(
+      .PrefetchDepth(PrefetchDepth)
+  ) u_alloc (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .cfg_i             (cfg),
@@ -385,7 +397,9 @@ module mtc_top
   );
 
   // Migration engine
-  mtc_migrate u_migrate (
+  mtc_migrate #(
+      .Jobs(Jobs)
+  ) u_migrate (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .cfg_i               (cfg),
