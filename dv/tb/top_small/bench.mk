@@ -5,7 +5,7 @@ TOP_SMALL_TB_DIR := dv/tb/top
 TOP_SMALL_TB_SOURCES := $(wildcard $(TOP_SMALL_TB_DIR)/*.cpp) dv/tb/common/corpus.cpp
 TOP_SMALL_TB_HEADERS := $(wildcard $(TOP_SMALL_TB_DIR)/*.h) dv/tb/common/corpus.h sw/mtc_regs.h
 TOP_SMALL_RTL := $(shell grep -v '^+' $(RTL_F))
-TOP_SMALL_COVER := dv/cover/mtc_cover.sv
+TOP_SMALL_COVER := dv/cover/mtc_cover.sv dv/tb/top/near_source_probe.sv
 
 bench-top_small: $(BUILD)/top_small/Vmtc_top
 
