@@ -6,9 +6,8 @@ set_propagated_clock [all_clocks]
 
 foreach corner $::env(CORNERS) {
   set report $::env(REPORTS_DIR)/pnr_timing_$corner.txt
-  report_worst_slack -max -corner $corner -digits 1 > $report
-  report_worst_slack -min -corner $corner -digits 1 >> $report
-  report_checks -path_delay min_max -corner $corner -group_path_count 3 -format summary >> $report
+  report_checks -path_delay max -scenes $corner -group_path_count 3 -format end > $report
+  report_checks -path_delay min -scenes $corner -group_path_count 3 -format end >> $report
 }
 
 set routed [open $::env(REPORTS_DIR)/pnr_routed.txt w]

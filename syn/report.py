@@ -77,16 +77,30 @@ def read_timing(folder):
     return worst, tns, paths
 
 
+def worst_end_slacks(path):
+    """Worst setup and hold slack of a report_checks -format end report."""
+    worst = {}
+    check = None
+    for line in path.read_text().splitlines():
+        if line.startswith("max_delay/setup"):
+            check = "setup"
+        elif line.startswith("min_delay/hold"):
+            check = "hold"
+        match = re.match(r"\S+ \(.*\)\s+-?[\d.]+\s+-?[\d.]+\s+(-?[\d.]+) \((MET|VIOLATED)\)", line)
+        if match and check:
+            slack = float(match.group(1))
+            worst[check] = min(worst.get(check, slack), slack)
+    return worst
+
+
 def read_layout(folder):
     slacks = {}
     for path in sorted(folder.glob("pnr_timing_*.txt")):
         corner = path.stem.split("_")[-1]
-        text = path.read_text()
-        setup = re.search(r"worst slack max (-?[\d.]+)", text)
-        hold = re.search(r"worst slack min (-?[\d.]+)", text)
-        if not setup or not hold:
+        worst = worst_end_slacks(path)
+        if sorted(worst) != ["hold", "setup"]:
             fail(f"no slack figures in {path}")
-        slacks[corner] = (float(setup.group(1)), float(hold.group(1)))
+        slacks[corner] = (worst["setup"], worst["hold"])
     if sorted(slacks) != ["BC", "WC"]:
         fail(f"corner reports missing in {folder}")
     drc = folder / "5_route_drc.rpt"
@@ -104,15 +118,16 @@ def read_layout(folder):
 
 
 def read_placed(folder):
-    path = folder / "cts_timing.txt"
-    if not path.exists():
-        fail(f"missing {path}")
-    text = path.read_text()
-    setup = re.search(r"worst slack max (-?[\d.]+)", text)
-    hold = re.search(r"worst slack min (-?[\d.]+)", text)
-    if not setup or not hold:
-        fail(f"no slack figures in {path}")
-    return float(setup.group(1)), float(hold.group(1))
+    figures = []
+    for corner, check in (("WC", "setup"), ("BC", "hold")):
+        path = folder / f"cts_timing_{corner}.txt"
+        if not path.exists():
+            fail(f"missing {path}")
+        worst = worst_end_slacks(path)
+        if check not in worst:
+            fail(f"no {check} slack in {path}")
+        figures.append(worst[check])
+    return tuple(figures)
 
 
 def port_bits(netlist, design):

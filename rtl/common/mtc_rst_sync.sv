@@ -24,12 +24,15 @@ module mtc_rst_sync #(
   // host port, a large net, so it gets its own flop beside the chain. It
   // samples the same resolved stage as the next chain flop. A second first
   // stage would not do, because the two could resolve a reset edge in
-  // different cycles and open a port before the logic behind it.
+  // different cycles and open a port before the logic behind it. The flop
+  // only sets, which is the same thing for a stage that stays high until the
+  // next reset, because synthesis merged a plain copy into the chain flop and
+  // hung the whole early reset load on the chain.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       early_q <= 1'b0;
     end else begin
-      early_q <= sync_q[Stages-3];
+      early_q <= early_q | sync_q[Stages-3];
     end
   end
 
