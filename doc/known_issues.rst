@@ -15,6 +15,16 @@ Missed targets
 
    * - Item
      - Reason and best figure
+   * - Far-page latency on the densest pages
+     - With a metadata miss the last line of the densest ELF page of the
+       corpus returns its first beat 427 cycles after AR on this build
+       host, against 420 (``make test``, ``top_perf_far_latency_dense``,
+       marked known). Over the whole corpus the figure is 410 with a miss
+       and 342 with a hit (``top_perf_far_latency``). The decoder spends 289
+       cycles from the first far beat to line 63 of a page of 772
+       sequences, three sequences a cycle. Shortening the path to the fill
+       or a fourth sequence a cycle in the parser would be needed, and
+       neither was attempted.
    * - CI run time
      - A full ``.ci/run`` on a clean clone took 45 minutes (2,702 s) on an
        8-core machine that was also running a layout, against the half hour
@@ -70,16 +80,24 @@ The tests below are marked known in ``dv/tests.list``. No proof of
        reaches a read tracker that is not waiting for that job, and the
        assertion ``ForwardOwned`` fires in cycle 892 (design review R7-2).
        Not fixed.
+   * - ``top_perf_far_latency_dense``
+     - The last line of the densest ELF page of this build host's corpus
+       (772 sequences in 2,695 bytes) returns its first beat 427 cycles
+       after AR with a metadata miss, against 420. The design is the one
+       that measured 411 on an earlier host, whose densest page had 725
+       sequences, and the RTL from before the size parameters gives the same
+       427 here. The miss spends 67 cycles to the fill, 8 to the far AR, 61
+       to the first far beat, 289 from there to line 63 and 2 to R. See the
+       missed target below.
 
 Failing timing paths
 --------------------
 
-Setup slack at the slow corner before placement, 2,500 ps. The first three
-rows are from ``make synth`` on the whole block (RTL before the last two
-migration fixes), the others from ``make synth MTC_UNIT=...``, where unit
-ports carry the block's 40% port budget. None of the unit port paths fails
-in the whole block, where every unit other than the host port and the
-metadata unit meets timing.
+Setup slack at the slow corner before placement, 2,500 ps, from ``make
+synth`` of the whole block (844,431 cells, 2 hours 32 minutes on a loaded
+machine) on the RTL from before the size parameters, the allocator and
+metadata splits and the fixes listed in the design review's last round.
+Only one endpoint fails.
 
 .. list-table::
    :header-rows: 1
@@ -87,31 +105,16 @@ metadata unit meets timing.
 
    * - Path
      - Reason
-   * - ``mtc_top``, ``u_rst_sync.sync_q[0]`` to ``sync_q[1]``, -2,261.5 ps
-     - The first synchronizer stage also drove the host port's early reset,
-       one unbuffered net of the whole port until placement, and its load
-       fell on the data path into the second stage. The early reset now has
-       its own flop beside the chain, and the synchronized reset a third
-       stage. The whole block has not been synthesized since, so the figure
-       is from the earlier RTL.
-   * - ``mtc_top``, ``u_host/u_write/entry_q`` to the address pins of the
-       metadata way RAMs, -142.3 ps
-     - A write tracker's page went through the replay pick, the host's
-       request mux and the stage 0 pick of the metadata unit to the way RAM
-       address in one cycle. The replayed request is now registered in the
-       host port, at a cycle on replays only, while a fresh lookup still
-       reaches the way RAMs in its allocation cycle. In ``make synth
-       MTC_UNIT=mtc_host SYNTH_HIERARCHICAL=1`` the worst path to the
-       metadata request has +187.9 ps against the port's 40% output delay.
-       The whole block has not been synthesized again.
-   * - ``mtc_top``, ``host_arsize_i`` to ``u_host/u_read/stage_deps_q``,
-       -34.7 ps
-     - The AR size set the byte range that the hazard compare against
-       every write tracker used in the handshake cycle, behind the port's
-       40% input delay. The handshake cycle now compares pages only, and
-       the line ranges are compared from the staged request. In the same
-       unit run the worst path from ``ar_i`` has +238.2 ps. The whole block
-       has not been synthesized again.
+   * - ``mtc_top``, ``u_rst_sync.sync_q[1]`` to ``sync_q[2]``, -2,261.5 ps
+     - Yosys merged the early reset flop with the chain stage that samples
+       the same signal, so the whole early reset net of the host port hung
+       on ``sync_q[1]`` again, an unbuffered net until placement. The early
+       flop now only sets, which a Yosys run of the synchronizer alone keeps
+       as its own flop, where the earlier form was merged. The whole block
+       has not been synthesized since. The two host paths that failed in
+       the run before (write tracker to the metadata way RAM address, and
+       the AR size into the staged hazard set) now have +162.1 ps and
+       +145.3 ps.
 
 Open weaknesses
 ---------------
