@@ -53,6 +53,24 @@ and a quarantined page, never in silently corrupted data.
 - Migration engine with demand and background jobs, a CLOCK sweep, a
   bandwidth cap and a delayed free path.
 - APB registers, a 64-entry error log, counters and interrupts.
+- Every count of the list below is a parameter of `mtc_top` and of the units
+  that use it, with the specification's size as its default. Data widths,
+  line, page and sector sizes and the per-cycle rates are fixed. The defaults
+  are what ships, what every test runs and what `make synth` times. The
+  reduced configuration of `syn/reduced.mk` is used only by the layout
+  (`make pnr MTC_REDUCED=1`), the formal harnesses and one top-level test.
+
+| Parameter | Default | Reduced | Legal values |
+|---|---|---|---|
+| `ReadTrackers`, `WriteTrackers` | 64, 32 | 8, 4 | powers of two from 2 to 64 |
+| `ReadSlots`, `WriteSlots` | 64, 64 | 8, 8 | powers of two from 2 to 64 |
+| `CacheEntries`, `CacheWays` | 4,096, 4 | 256, 4 | powers of two from 64 to 4,096, and 4 ways |
+| `Mshrs`, `VictimSlots` | 16, 8 | 4, 2 | 2 to 16 |
+| `LockEntries` | 4 | 4 | 2 to the job count |
+| `PrefetchDepth` | 32 | 4 | 4, 8, 16 or 32 |
+| `Jobs` | 4 | 4 | 4 at `mtc_top` (2 or 4 in `mtc_migrate` alone), because the metadata unit sizes its job slots from the package |
+| `HashEntries` | 4,096 | 256 | powers of two from 32 to 4,096, always in 16 banks |
+| `ErrLogEntries` | 64 | 8 | powers of two from 8 to 64 |
 
 ## Layout
 
@@ -70,9 +88,13 @@ and a quarantined page, never in silently corrupted data.
 The test command, as CI runs it (`.ci/run` installs the packages first):
 
 ```
-make -j4 JOBS=2 lint elab test formal equivalence
-make coverage & make mutants; wait
+make -j$(( $(nproc) / 2 )) JOBS=2 lint elab test formal equivalence
+make coverage JOBS=2 & make mutants; wait
 ```
+
+Bench builds go through `ccache` where it is installed (CI installs it), so
+the mutant copies of the tree compile only the files that their fault
+changes.
 
 `make lint` runs Verilator `-Wall` and slang on the design. `make elab` reads
 the whole design into Yosys and rejects latches, combinational loops and
@@ -104,14 +126,15 @@ the requirements.
 |---|---|---|---|
 | Random near reads, 60-cycle model, 4,096 consecutive warm pages | at least 0.9 lines per cycle | 0.928 (0.447 on a random warm page set, 0.193 with cold metadata) | `make test` (`top_perf_near_throughput`) |
 | Added latency on a metadata hit | at most 6 cycles | 6 (maximum and median over 256 reads) | `make test` (`top_perf_hit_latency`) |
-| Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata hit: max 342, median 340; metadata miss: max 410, median 408; the 16 densest ELF pages (520 to 725 sequences): max 343 with a hit, 411 with a miss | `make test` (`top_perf_far_latency`, `top_perf_far_latency_dense`) |
+| Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata hit: max 342, median 340; metadata miss: max 410, median 408; the 16 densest ELF pages of this host's corpus (525 to 772 sequences): max 359 with a hit, 427 with a miss, so the target is missed on the densest page (known issue) | `make test` (`top_perf_far_latency`, `top_perf_far_latency_dense`) |
 | Any stream, however malformed | ends within 1,200 cycles | 426 cycles AR to last beat at the top level, 281 cycles after the last beat in the decoder bench; the worst legal streams end 356 cycles after their first beat in the decoder bench and return their last line 493 cycles after AR at the top level with a metadata miss | `make test` (`top_far_malformed`, `decomp_fuzz_subset`, `decomp_worst`, `top_worst_streams`) |
 | Compressed size over the corpus | at most 1.25 times `LZ4_compress_default` | 1.103 (ELF 1.118, Python 1.101) over 552 pages, alone and back to back | `make test` (`comp_ratio`) |
 | Compressor rate, every corpus page and corner page | 8 input bytes per cycle, 512 cycles plus a fixed depth of 56 | corpus alone: median 538, worst 556 cycles from first line to result; back to back: median 536, worst 554 from result to result; corner pages alone: worst 554 | `make test` (`comp_ratio`, `comp_synthetic_rate`) |
 | Fuzzed streams | 200,000, no hang, no write outside a buffer, no data after an error, at least 99.9% agreement with `LZ4_decompress_safe` | 200,000 with 0 hangs, 0 failures, 99.962% agreement (66 zero-offset streams) | `make fuzz` |
 | Fuzzed streams, CI subset | as above | 40,000 with 0 failures, 99.948% agreement | `make test` (`decomp_fuzz_subset`) |
 | Protocol models | complete with no error | both complete with no error, in seconds | `make model` |
-| Formal proofs (arbiter, FIFO, free path, lock table, job bound, job ownership, host ordering and hazards, allocator slot rule) | proved | six proved unbounded (PDR or k-induction), host port proved to 13 cycles at 4 read and 4 write trackers (abc bmc3, 399 s on a machine with a load average of about 30, where the full-size proof to 12 cycles took 2,972 s), the allocator's five helper proofs and its slot rule unbounded (k-induction over 1 step, smtbmc bitwuzla), the slot rule in four runs of 248 to 1,294 s, within the 1,800 s proof time-out | `make formal` (the host proof and the four slot runs timed one at a time) |
+| Formal proofs (arbiter, FIFO, free path, lock table, job bound, job ownership, host ordering and hazards, allocator slot rule, metadata answers) | proved | six proved unbounded (PDR or k-induction), host port proved to 13 cycles at 4 read and 4 write trackers (abc bmc3, 399 s on a machine with a load average of about 30, where the full-size proof to 12 cycles took 2,972 s), the allocator's five helper proofs and its slot rule unbounded at a prefetch depth of 4 (k-induction over 1 step, smtbmc bitwuzla), the slot rule in four runs of 80 to 735 s wall (54 to 561 s of CPU) where depth 32 took 261 to 1,135 s of CPU, the two metadata answers that cannot occur proved on a 64-entry cache (5 s) | `make formal` (the host proof and the slot runs timed on a loaded machine) |
+| The reduced configuration works | host writes and reads, far reads, demotions and promotions checked against the model | passed at the reduced sizes of `syn/reduced.mk` | `make test` (`top_small_tier_round_trip`) |
 | Coverage over the whole test list | 90% of lines and branches, every cover point hit | 99.0% of lines, 98.6% of branches, 130 of 134 cover bins (the 4 not hit are listed in the known issues) | `make coverage` |
 | Mutants | every row killed, at most two waived | 27 of 30 killed, 2 waived, 1 proved equivalent | `make mutants` |
 
@@ -143,34 +166,29 @@ in registers loaded only at allocation (the tracker entries). With
 on its own, which also keeps ABC's speed script on netlists of a size it
 handles.
 
-The whole block, synthesized by `make synth` from an earlier RTL, took 74
-minutes on a machine shared with a CI run, 54 of them in ABC. That RTL
-predates the timing fixes of the reset synchronizer, the host port, the
-metadata readys, the compressor flush and the near-port arbiter, and the
-save guard, the dry page count and the zero fill turns. A run on a later
-revision was stopped after 2 hours still in ABC on a machine loaded with
-layout and gate-level runs, so the whole block has no figures of the current
-RTL. The unit rows below are newer.
+The whole block was synthesized by `make synth` from the RTL as it stood
+before the size parameters, the allocator and metadata splits and the last
+review round's fixes. It took 2 hours 32 minutes on a machine shared with two
+layouts and eight bench builds, 1 hour 40 minutes of it in ABC, at 2.4 GB.
 
 | Design | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| `mtc_top` | 836,286 | 192,068 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | -2,261.5 | 108 |
+| `mtc_top` | 844,431 | 192,799 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | -2,261.5 | 1 |
 
-Three paths fail, each listed in the known issues. The worst is an artifact
-of timing before placement. The first stage of the reset synchronizer also
-drove the early reset of the host port, an unbuffered net until placement,
-and its load sat on the data path into the second stage. The early reset now
-has its own flop, but the whole block has not been synthesized since. The
-other two are real. A host write tracker's page reaches the metadata cache's way RAM
-addresses through the stage 0 pick (-142.3 ps), and the AR size port reaches
-the read tracker's staged hazard set (-34.7 ps). The host RTL has since been
-changed to take both out (a registered replay and a staged line compare),
-and the whole block has not been synthesized again. Within the block every other
-unit meets 2,500 ps, with its worst endpoint at +71.3 ps in `mtc_decomp`,
-+162.0 ps in `mtc_alloc`, +340.9 ps in `mtc_ctrl`, +486.5 ps in
-`mtc_migrate`, +516.4 ps in `mtc_comp` and +1,106.2 ps in `mtc_near_arb`
-(an OpenSTA report of every endpoint of the same netlist), so the unit runs'
-failing port paths below do not fail in the block.
+One path fails, the reset synchronizer's `sync_q[1]` to `sync_q[2]`. Yosys
+merged the early reset flop into the chain stage that samples the same
+signal, so the host port's whole early reset net hung on the chain again,
+an unbuffered net until placement. The early flop now only sets, which keeps
+it a flop of its own in a Yosys run of the synchronizer alone, and the
+block has not been synthesized since (known issues). The two host paths that
+failed in the run before now pass, the write tracker's page to the way RAM
+address with +162.1 ps and the AR size into the staged hazard set with
++145.3 ps. Every other endpoint meets 2,500 ps, the worst at +82.7 ps in
+`mtc_decomp`, +145.3 ps in `mtc_host`, +162.1 ps in `mtc_meta`, +186.9 ps in
+`mtc_alloc`, +205.7 ps on a port-to-port path, +236.1 ps in `mtc_ctrl` and
++577.6 ps in `mtc_comp`. `mtc_migrate` and `mtc_near_arb` have no endpoint
+among the 2,000 worst, all of which have at most +586.8 ps. The unit rows
+below are from earlier unit runs.
 
 | Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints | Yosys CPU time |
 |---|---|---|---|---|---|---|
