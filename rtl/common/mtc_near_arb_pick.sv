@@ -3,7 +3,7 @@
 // foreground and aged background requests, then the other background ones.
 // A stalled grant is held, and an idle channel parks on the source that just
 // fired or else on the host. With HostFirst, a fresh host request takes the
-// channel unless metadata or a held grant has it.
+// channel unless metadata or a held grant has it, parked or not.
 module mtc_near_arb_pick
   import mtc_pkg::*;
 #(
@@ -42,6 +42,7 @@ module mtc_near_arb_pick
   logic [NearSrcW-1:0] late_grant;
   logic                late_valid;
   logic                parked;
+  logic                meta_next;
 
   function automatic logic [NearSrcW-1:0] next_shared(input logic [NearSrcW-1:0] source);
     return (source == NearSrcMig) ? NearSrcHost : source + 1'b1;
@@ -108,7 +109,12 @@ module mtc_near_arb_pick
     end
   end
 
-  assign host_first_d = HostFirst && !request_i[NearSrcHost] && !stall && !waiting[NearSrcMeta];
+  // A fresh host read may cut in next cycle unless the next grant is metadata,
+  // which also covers a grant parked on a metadata request taken now. This is
+  // grant_d != NearSrcMeta written from the pick inputs, because a parked pick
+  // means nothing waits, and it keeps the round robin off this flop.
+  assign meta_next    = waiting[NearSrcMeta] || (fire && grant_o == NearSrcMeta && waiting == '0);
+  assign host_first_d = HostFirst && !request_i[NearSrcHost] && !stall && !meta_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,9 +148,10 @@ module mtc_near_arb_pick
   if (HostFirst) begin : g_host_first_checks
     `MTC_ASSERT(FreshHostServed,
                 request_i[NearSrcHost] && $past(
-                    !request_i[NearSrcHost] && !stall && !waiting[NearSrcMeta]
+                    !request_i[NearSrcHost] && !stall && grant_d != NearSrcMeta
                 ) |-> grant_o == NearSrcHost,
                 clk_i, rst_ni)
+    `MTC_ASSERT(MetaGrantNotCut, host_first_q |-> grant_q != NearSrcMeta, clk_i, rst_ni)
   end
   `MTC_ASSERT(
       ForegroundBeforeBackground,
