@@ -2,6 +2,8 @@
 // Wake-ups are recorded from the cycle the request is issued, so one that
 // passes while the retry answer is still in the metadata pipeline is not
 // lost. A waiter that sees no wake-up re-issues after two backstop ticks.
+// The demand job of a read and the failed promotion of a write are known
+// from their wake-up alone, so we keep those two until the next answer.
 module mtc_host_lookup
   import mtc_pkg::*;
 #(
@@ -21,6 +23,7 @@ module mtc_host_lookup
     input  logic                         tick_i,
     output logic                         pending_o,
     output logic                         busy_o,
+    output logic                         job_heard_o,
     output logic                         ok_o,
     output logic                         job_o,
     output logic                         fail_o,
@@ -61,6 +64,7 @@ module mtc_host_lookup
   logic                 answer_woken;
   logic                 answer_failed;
   logic                 wait_woken;
+  logic                 job_heard;
 
   // Wake-ups that concern this tracker now
   assign any_wake = wake_i.fill_valid || wake_i.mshr_free || wake_i.set_valid ||
@@ -81,6 +85,7 @@ module mtc_host_lookup
   end
 
   assign answer_woken  = seen_q.reason[reason_i] || wake_now.reason[reason_i];
+  assign job_heard     = !IsWrite && (seen_q.job_mine || wake_now.job_mine);
   assign answer_failed = seen_q.write_failed || wake_now.write_failed;
   assign wait_woken    = wake_now.reason[reason_q];
 
@@ -93,26 +98,32 @@ module mtc_host_lookup
     fail_o    = 1'b0;
     timeout_o = 1'b0;
 
+    // A read whose fill started its job takes the job at the next answer,
+    // whatever that says. A re-issued lookup can find the page locked by that
+    // job, or already NEAR, and the job forwards the lines either way.
     if (state_q == LookupIssued && rsp_valid_i) begin
-      unique case (status_i)
-        MetaStatOk: ok_o = 1'b1;
-        MetaStatJob: begin
-          // A write never gets a job of its own
-          job_o  = !IsWrite;
-          fail_o = IsWrite;
-        end
-        MetaStatRetry: begin
-          job_o  = !IsWrite && reason_i == RetryMiss && (seen_q.job_mine || wake_now.job_mine);
-          // The promotion this write waited for timed out and left the page FAR
-          fail_o = IsWrite && reason_i == RetryLocked && answer_failed;
-        end
-        default:    fail_o = 1'b1;
-      endcase
+      if (job_heard) begin
+        job_o = 1'b1;
+      end else begin
+        unique case (status_i)
+          MetaStatOk: ok_o = 1'b1;
+          MetaStatJob: begin
+            // A write never gets a job of its own
+            job_o  = !IsWrite;
+            fail_o = IsWrite;
+          end
+          MetaStatRetry: begin
+            // The promotion this write waited for timed out and left the page FAR
+            fail_o = IsWrite && reason_i == RetryLocked && answer_failed;
+          end
+          default:    fail_o = 1'b1;
+        endcase
+      end
     end
 
     if (state_q == LookupWaiting) begin
       // The fill started a demand job for this read, which forwards its lines
-      job_o     = !IsWrite && reason_q == RetryMiss && wake_now.job_mine;
+      job_o     = !IsWrite && wake_now.job_mine;
       fail_o    = IsWrite && reason_q == RetryLocked && wake_now.write_failed;
       timeout_o = IsWrite && reason_q == RetryNoFrame && no_frame_expired_q;
     end
@@ -136,6 +147,7 @@ module mtc_host_lookup
 
     unique case (state_q)
       LookupIdle: begin
+        seen_d            = '0;
         no_frame_d        = 1'b0;
         no_frame_cycles_d = '0;
         if (start_i) state_d = LookupPending;
@@ -167,10 +179,16 @@ module mtc_host_lookup
       default: state_d = LookupIdle;
     endcase
 
-    // Listening starts in the cycle of issue
+    // Listening starts in the cycle of issue. A job or failed promotion heard
+    // while the replay waited for its turn is kept, because the re-issued
+    // lookup cannot learn it from the table.
     if (issue_i) begin
       state_d = LookupIssued;
       seen_d  = wake_now;
+      if (state_q == LookupPending) begin
+        seen_d.job_mine     = seen_q.job_mine || wake_now.job_mine;
+        seen_d.write_failed = seen_q.write_failed || wake_now.write_failed;
+      end
     end
   end
 
@@ -194,8 +212,9 @@ module mtc_host_lookup
     end
   end
 
-  assign pending_o = (state_q == LookupPending);
-  assign busy_o    = (state_q != LookupIdle);
+  assign pending_o   = (state_q == LookupPending);
+  assign busy_o      = (state_q != LookupIdle);
+  assign job_heard_o = !IsWrite && seen_q.job_mine && state_q != LookupIdle;
 
   `MTC_ASSERT(IssueOnlyPending,
               issue_i |-> state_q == LookupPending || (state_q == LookupIdle && start_i), clk_i,

@@ -152,6 +152,8 @@ module mtc_host_read
   logic     [ ReadTrackers-1:0] lookup_job;
   logic     [ ReadTrackers-1:0] lookup_fail;
   logic     [ ReadTrackers-1:0] lookup_timeout;
+  logic     [ ReadTrackers-1:0] lookup_job_heard;
+  logic     [ ReadTrackers-1:0] fwd_owned;
   logic     [ ReadTrackers-1:0] released;
   logic     [ ReadTrackers-1:0] data_done_now;
   logic     [ ReadTrackers-1:0] looking;
@@ -325,6 +327,7 @@ module mtc_host_read
         .tick_i     (tick_i),
         .pending_o  (lookup_pending[i]),
         .busy_o     (lookup_busy[i]),
+        .job_heard_o(lookup_job_heard[i]),
         .ok_o       (lookup_ok[i]),
         .job_o      (lookup_job[i]),
         .fail_o     (lookup_fail[i]),
@@ -357,7 +360,7 @@ module mtc_host_read
   assign slot_write = near_r_valid_i && entry_q[near_tag].state == RdNear;
   assign slot_write_index = near_tag_slot;
   assign slot_write_poison = near_error;
-  assign fwd_write = fwd_q.valid && entry_q[fwd_tag].state == RdJob && fwd_in_range;
+  assign fwd_write = fwd_q.valid && fwd_owned[fwd_tag] && fwd_in_range;
   assign fwd_write_index = fixed_q[fwd_tag].base + SlotW'(fwd_q.line - fixed_q[fwd_tag].txn.first);
   assign err_o = near_r_valid_i && near_error && !entry_q[near_tag].err_sent;
   assign err_page_o = fixed_q[near_tag].txn.page;
@@ -708,6 +711,14 @@ module mtc_host_read
   assign pending_page_o = fixed_q[pending_tag_q].txn.page;
   assign pending_first_o = fixed_q[pending_tag_q].txn.first;
   assign pending_last_o = fixed_q[pending_tag_q].txn.last;
+
+  // A read takes forwarded lines as soon as its lookup has heard that the
+  // fill started its job. The answer that moves it to RdJob can come later,
+  // behind a replay queue, and the job does not wait for it.
+  for (genvar i = 0; i < ReadTrackers; i++) begin : g_fwd_owned
+    assign fwd_owned[i] = entry_q[i].state == RdJob ||
+                          (entry_q[i].state == RdLookup && lookup_job_heard[i]);
+  end
 
   for (genvar i = 0; i < ReadTrackers; i++) begin : g_export
     assign released[i] = release_valid && release_tag == ReadTagW'(i);

@@ -364,6 +364,7 @@ module mtc_host_write
         .tick_i     (tick_i),
         .pending_o  (lookup_pending[i]),
         .busy_o     (lookup_busy[i]),
+        .job_heard_o(),
         .ok_o       (lookup_ok[i]),
         .job_o      (lookup_job[i]),
         .fail_o     (lookup_fail[i]),
