@@ -93,7 +93,8 @@ appears one cycle before a host read, the refill already holds the next grant
 when the read arrives, and the read leaves a cycle late. On the AR channel we
 therefore let a fresh host read cut in. When the host had no read waiting in
 the previous cycle, its read takes the channel from the registered grant,
-unless that grant is metadata or a held stalled grant. The source that was
+unless that grant is metadata (also when it parked on a metadata request
+taken in the cycle before) or a held stalled grant. The source that was
 passed over keeps waiting and is picked for the next cycle. The host's ARVALID
 is then the one input that reaches the payload select, through a single gate.
 AW has no cut-in, because its grant also selects the W data.
@@ -195,6 +196,16 @@ arrives. Every waiter also re-issues after ``RETRY_BACKSTOP`` cycles. The
 unlock of a write promotion that timed out carries a flag, and a host write
 waiting for that page (or hearing that wake-up while its retry answer is on
 its way) answers SLVERR instead of re-issuing.
+
+Most wake-ups only tell a waiter that its retry may now succeed, and the
+re-issued lookup finds the cause in the table. Two are different, because
+the table no longer shows them: the demand job that a fill started for a
+read, and the failed promotion of a write. A lookup keeps either one until
+its next answer, even when it was heard while a replay waited for its turn.
+A read that has heard of its job takes the job at that answer whatever it
+says, and it accepts the job's forwarded lines from the cycle after the
+wake-up. For example, a read re-issued on the backstop while its fill is on
+the way usually gets a locked answer, because its own job holds the page.
 
 Stage 0 picks a port round robin. The grant that selects the request payload
 carries a large load, so the port readys come from a second copy of the

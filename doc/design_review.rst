@@ -789,10 +789,14 @@ near port alone does not show whether the host was waiting a cycle earlier.
        which leaves out a metadata request taken in the same cycle, so a
        grant parked on metadata is not protected.
      - minor
-     - Open. Clearing ``host_first_d`` whenever ``grant_d`` is metadata
-       would match the document, and ``FreshHostServed`` needs the same
-       condition.
-     - ``top_arbiter_parked_meta``
+     - Fixed: ``host_first_d`` now clears whenever the next grant is
+       metadata, parked or waiting. It is written from the pick inputs
+       rather than from ``grant_d`` to keep the round robin off its path.
+       ``FreshHostServed`` checks against ``grant_d``, and
+       ``MetaGrantNotCut`` keeps the cut-in off a metadata grant. In the
+       test, 172 fresh host reads met a parked metadata grant and none cut
+       in.
+     - ``top_arbiter_parked_meta`` (passes)
    * - R7-2
      - Whole-page reads of twelve cold FAR pages and whole-page writes of
        eight ZERO pages are issued together, with a near latency of 300 to
@@ -809,6 +813,13 @@ near port alone does not show whether the host was waiting a cycle earlier.
        to its job. This has not been shown on a waveform, and the RTL before
        the registered replay has not been run on the case.
      - serious
-     - Open. The report of the tracker's own job should survive the issue,
-       or the job should not forward to a read that has not taken it.
-     - ``top_host_far_read_slow_near``
+     - Fixed: the job report now survives the issue of a replay, and a read
+       that has heard its job takes it at the next answer whatever the
+       answer says (a re-issued lookup usually finds the page locked by
+       that job). The read also accepts forwarded lines from the cycle
+       after the wake-up, because the answer can sit behind other replays.
+       The failed-promotion flag of a write was lost the same way and is
+       kept too. Other wake-ups only make a lookup re-issue, and the
+       re-issued lookup reads their cause from the table. The test passes
+       on seeds 1 to 3 at a backstop of 128, 256 and 384 cycles.
+     - ``top_host_far_read_slow_near`` (passes)

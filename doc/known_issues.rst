@@ -48,24 +48,8 @@ Missed targets
 Failing tests
 -------------
 
-The tests below are marked known in ``dv/tests.list``. No proof of
+No test of ``dv/tests.list`` is marked known, and no proof of
 ``dv/formal/proofs.list`` is.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``top_arbiter_parked_meta``
-     - A fresh host read takes the near AR channel from a grant parked on
-       metadata while metadata asks again in the same cycle, so the
-       metadata fill leaves a cycle late (design review R7-1). Not fixed.
-   * - ``top_host_far_read_slow_near``
-     - With a near latency of 300 cycles a forwarded line of a demand job
-       reaches a read tracker that is not waiting for that job, and the
-       assertion ``ForwardOwned`` fires in cycle 892 (design review R7-2).
-       Not fixed.
 
 Failing timing paths
 --------------------
@@ -266,6 +250,19 @@ Open weaknesses
    * - Retry backstop
      - The tracker's waiters share one backstop timer and re-issue between
        one and two ``RETRY_BACKSTOP`` periods after they start waiting.
+   * - Host error reports
+     - The host port queues its error reports per kind and sends one a
+       cycle to the log. Each queue holds one report per tracker of its kind
+       (64 for near read errors, 32 each for near write errors and capacity
+       faults), and the assertion ``ErrorReportKept`` fires if a report
+       meets a full queue. A full queue would still drop the report without
+       counting it in ``LOG_OVERFLOW``, because the near R and B channels
+       cannot be held back. That needs more failed transactions of one kind
+       in a burst than there are trackers, which no test reaches. With the
+       former 4-deep queues, ``top_host_errors_back_to_back`` lost two write
+       reports once the arbiter and lookup fixes of rows R7-1 and R7-2
+       moved its timing. The deeper queues have not been through
+       ``make synth``.
    * - Host write buffer area
      - The write buffer (64 lines of data and strobes, 36,864 bits) sits
        on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
@@ -325,9 +322,9 @@ Open weaknesses
        registered replays and forwarded lines and its staged line compare,
        the near-port arbiter's registered grants, the slot-back count of the
        dry page table, the save guard and the turn order of zero fills. It
-       found two faults, both open. A fresh host read cuts in on a near AR grant
-       parked on metadata (R7-1), and with a slow near tier a forwarded line
-       reaches a read tracker that has not taken its job (R7-2). That review
+       found two faults, both fixed. A fresh host read cut in on a near AR
+       grant parked on metadata (R7-1), and with a slow near tier a forwarded
+       line reached a read tracker that had not taken its job (R7-2). That review
        did not test host requests that are still in flight when ``ENABLE`` is
        cleared for a planned reset. Their lookups can still start demand jobs
        while ``ENABLE`` is clear.

@@ -509,11 +509,13 @@ module mtc_host
   for (genvar k = 0; k < ErrKinds; k++) begin : g_err_queue
     logic full;
 
-    // A report that finds its queue full is dropped, the response to the
-    // host still carries the error
+    // Each queue holds one report per tracker of its kind, because near R
+    // errors and B errors can each arrive every cycle while only one report
+    // leaves. A full queue would still drop the report, and the check below
+    // makes that visible.
     mtc_fifo #(
         .Width(PageW),
-        .Depth(4)
+        .Depth(k == 0 ? ReadTrackers : WriteTrackers)
     ) u_queue (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -526,6 +528,8 @@ module mtc_host
         .empty_o(err_empty[k]),
         .count_o()
     );
+
+    `MTC_ASSERT(ErrorReportKept, !(err_push[k] && full), clk_i, rst_ni)
   end
 
   always_comb begin

@@ -102,7 +102,7 @@ the requirements.
 
 | Target | Required | Measured | By |
 |---|---|---|---|
-| Random near reads, 60-cycle model, 4,096 consecutive warm pages | at least 0.9 lines per cycle | 0.928 (0.447 on a random warm page set, 0.193 with cold metadata) | `make test` (`top_perf_near_throughput`) |
+| Random near reads, 60-cycle model, 4,096 consecutive warm pages | at least 0.9 lines per cycle | 0.928 (0.446 on a random warm page set, 0.194 with cold metadata) | `make test` (`top_perf_near_throughput`) |
 | Added latency on a metadata hit | at most 6 cycles | 6 (maximum and median over 256 reads) | `make test` (`top_perf_hit_latency`) |
 | Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata hit: max 342, median 340; metadata miss: max 410, median 408; the 16 densest ELF pages (520 to 725 sequences): max 343 with a hit, 411 with a miss | `make test` (`top_perf_far_latency`, `top_perf_far_latency_dense`) |
 | Any stream, however malformed | ends within 1,200 cycles | 426 cycles AR to last beat at the top level, 281 cycles after the last beat in the decoder bench; the worst legal streams end 356 cycles after their first beat in the decoder bench and return their last line 493 cycles after AR at the top level with a metadata miss | `make test` (`top_far_malformed`, `decomp_fuzz_subset`, `decomp_worst`, `top_worst_streams`) |
