@@ -62,7 +62,7 @@ Missed targets
 Failing tests
 -------------
 
-The tests below are marked known in ``dv/tests.list``. No proof of
+The test below is marked known in ``dv/tests.list``. No proof of
 ``dv/formal/proofs.list`` is.
 
 .. list-table::
@@ -71,15 +71,6 @@ The tests below are marked known in ``dv/tests.list``. No proof of
 
    * - Test
      - Reason
-   * - ``top_arbiter_parked_meta``
-     - A fresh host read takes the near AR channel from a grant parked on
-       metadata while metadata asks again in the same cycle, so the
-       metadata fill leaves a cycle late (design review R7-1). Not fixed.
-   * - ``top_host_far_read_slow_near``
-     - With a near latency of 300 cycles a forwarded line of a demand job
-       reaches a read tracker that is not waiting for that job, and the
-       assertion ``ForwardOwned`` fires in cycle 892 (design review R7-2).
-       Not fixed.
    * - ``top_perf_far_latency_dense``
      - The last line of the densest ELF page of this build host's corpus
        (772 sequences in 2,695 bytes) returns its first beat 427 cycles
@@ -273,6 +264,19 @@ Open weaknesses
    * - Retry backstop
      - The tracker's waiters share one backstop timer and re-issue between
        one and two ``RETRY_BACKSTOP`` periods after they start waiting.
+   * - Host error reports
+     - The host port queues its error reports per kind and sends one a
+       cycle to the log. Each queue holds one report per tracker of its kind
+       (64 for near read errors, 32 each for near write errors and capacity
+       faults), and the assertion ``ErrorReportKept`` fires if a report
+       meets a full queue. A full queue would still drop the report without
+       counting it in ``LOG_OVERFLOW``, because the near R and B channels
+       cannot be held back. That needs more failed transactions of one kind
+       in a burst than there are trackers, which no test reaches. With the
+       former 4-deep queues, ``top_host_errors_back_to_back`` lost two write
+       reports once the arbiter and lookup fixes of rows R7-1 and R7-2
+       moved its timing. The deeper queues have not been through
+       ``make synth``.
    * - Host write buffer area
      - The write buffer (64 lines of data and strobes, 36,864 bits) sits
        on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
@@ -332,9 +336,9 @@ Open weaknesses
        registered replays and forwarded lines and its staged line compare,
        the near-port arbiter's registered grants, the slot-back count of the
        dry page table, the save guard and the turn order of zero fills. It
-       found two faults, both open. A fresh host read cuts in on a near AR grant
-       parked on metadata (R7-1), and with a slow near tier a forwarded line
-       reaches a read tracker that has not taken its job (R7-2). That review
+       found two faults, both fixed. A fresh host read cut in on a near AR
+       grant parked on metadata (R7-1), and with a slow near tier a forwarded
+       line reached a read tracker that had not taken its job (R7-2). That review
        did not test host requests that are still in flight when ``ENABLE`` is
        cleared for a planned reset. Their lookups can still start demand jobs
        while ``ENABLE`` is clear.
