@@ -232,6 +232,9 @@ TOP_TEST(corrupt_mixed) {
   // the read side's pages
   run.writes.host_rate = 60;
   run.writes.far_rate = 200;
+
+  // Bitmap writes are few in a run this long, and at the write-response test's rate a seed could see none fail
+  run.writes.bitmap_rate = 150;
   run.setup();
   run.attach();
   bench.start(true);
