@@ -207,21 +207,15 @@ Open weaknesses
        a job slot for ``JOB_TIMEOUT`` cycles after it read a damaged beat (5
        to 8 writes a seed), and this case is not checked.
    * - Far-page latency margin
-     - The last line of an ``LZ4_compress_default`` page returns its first
-       beat at most 410 cycles after AR with a metadata miss (median 408)
-       and 342 with a hit, against 420 (``make test``,
-       ``top_perf_far_latency``). On the 16 densest ELF pages (520 to 725
-       sequences) the miss takes at most 411 cycles and the hit 343
-       (``top_perf_far_latency_dense``). The slowest miss spends 67 cycles to
-       the fill, 8 to the far AR, 61 to the first far beat, 272 from there to
-       the frame write of line 63 and 2 to R, so the margin is 10 cycles (9 on
-       the densest pages). The host
-       port's register for forwarded lines and the near-port arbiter's
-       registered grant for the fill read each add one cycle. The decoder needs 256 cycles at 16 bytes a cycle and took at most 270
-       from the first beat to the last line, over 509 corpus pages
-       (``decomp_latency``) and over the 16 densest pages
-       (``decomp_latency_dense``). The corpus is read from the files of the
-       build host, so these maxima move by a cycle or two with its file set.
+     - Over the whole corpus the last line of an ``LZ4_compress_default``
+       page returns its first beat at most 410 cycles after AR with a
+       metadata miss (median 408) and 342 with a hit, against 420 (``make
+       test``, ``top_perf_far_latency``). The slowest miss spends 67 cycles
+       to the fill, 8 to the far AR, 61 to the first far beat, 272 from there
+       to the frame write of line 63 and 2 to R, so the margin is 10 cycles.
+       The densest pages miss the target (see the missed targets above). The
+       corpus is read from the files of the build host, so these maxima move
+       with its file set.
    * - Decoder worst case
      - The slowest legal streams (zero-literal four-byte matches at offsets
        1 to 15, and at offset 1 throughout) end 356 cycles after their first
@@ -277,6 +271,13 @@ Open weaknesses
        reports once the arbiter and lookup fixes of rows R7-1 and R7-2
        moved its timing. The deeper queues have not been through
        ``make synth``.
+   * - Late lookup answer after a job
+     - A read that has heard its demand job start takes that job at its next
+       lookup answer, whatever the answer says (row R7-2). If a re-issued
+       lookup were answered only after the whole job had ended and left the
+       page FAR, it would start a second job for the same tracker. That
+       needs an answer later than a whole far job, and no test reaches it.
+       No test exercises the kept failed-promotion flag of a write either.
    * - Host write buffer area
      - The write buffer (64 lines of data and strobes, 36,864 bits) sits
        on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
@@ -345,13 +346,12 @@ Open weaknesses
    * - Allocator slot proof run time
      - The slot rule and the invariant on the watched slot's holders are
        proved unbounded by k-induction over 1 step with smtbmc bitwuzla, in
-       four runs. Run alone on a loaded machine, ``alloc`` took 810 s,
-       ``alloc_slot_prefetch`` 248 s, ``alloc_slot_bit`` 489 s and
-       ``alloc_slot_mixed`` 1,294 s. ``make formal`` therefore gives each proof
-       1,800 s and runs three at a time. Splitting the mixed
-       part further, by the holders it pairs with a prefetch entry, has not
-       been tried. Proved in a single run, the step had not finished after
-       10 minutes with bitwuzla or yices.
+       four runs at a prefetch depth of 4. In a ``.ci/run`` on a clean clone,
+       three proofs at a time beside the test builds, ``alloc``
+       took 792 s, ``alloc_slot_bit`` 433 s, ``alloc_slot_mixed`` 342 s and
+       ``alloc_slot_prefetch`` 90 s. At the shipped depth of 32 they took
+       261 to 1,135 s of CPU, so the proofs now show the rule for a queue of
+       4 entries per class, and only simulation covers the depth of 32.
    * - Allocator proof contract
      - The slot proofs give slots only to the watched class, so they do
        not show that the bitmaps of two classes never share a line. They
@@ -364,23 +364,25 @@ Open weaknesses
        holder frees the watched slot.
    * - Host port proof depth
      - The ``host`` proof runs at 4 read and 4 write trackers with 4 line
-       slots each and is bounded at 13 cycles (abc bmc3, 399 s run alone on
-       a machine with a load average of about 30). That is enough for two
+       slots each and is bounded at 13 cycles (abc bmc3, 85 s in the
+       ``.ci/run`` on a clean clone). That is enough for two
        transactions of one ID, or a write and a read of one line, to meet.
        Whether retried lookups or late near bursts fit in 13 cycles has not
        been checked with covers, and the proof does not see more than four
        trackers of a kind busy at once. Simulation checks the same
        properties at full size in every test.
-   * - Reduced write slots in synthesis
-     - At ``WriteSlots`` = 8 the write buffer holds 4,608 bits (576 a slot),
-       so with ``SYNTHESIS`` defined the RAM wrapper tiles it from 64-deep
-       register-file macros and selects address bits 5:0 of a 3-bit
-       address, which ``read_slang`` rejects. The host port of the reduced
-       configuration therefore does not elaborate for synthesis or layout
-       until the wrapper handles a depth below 64. Simulation keeps flops and
-       is not affected. ``mtc_host`` alone at 8 read and 4 write trackers
-       and 8 read slots elaborates and passes the structural checks of
-       ``make elab`` with 4 or 64 write slots.
+   * - Reduced configuration
+     - The block takes only the package's job count (``Jobs`` = 4), because
+       the metadata unit sizes its job slots and lock table from the package.
+       ``mtc_migrate`` alone takes 2 or 4. The allocator unit bench expects
+       the full prefetch depth and fails 20 checks when built by hand at a
+       depth of 4, so the allocator runs at that depth only in the proofs and
+       in ``top_small_tier_round_trip``. At a cache of fewer than 1,024 sets
+       the host port still matches a set wake-up against page bits 9:0, so
+       a lookup told to retry on a busy set waits for the backstop timer
+       instead of the wake-up. That is slower but loses nothing. The reduced
+       block elaborates for synthesis in Yosys with ``read_slang``, and has
+       not been synthesized or laid out.
    * - Lock table proof contract
      - The ``meta_lock`` proof assumes that stage 1 takes a lock only for a
        page its lookup found unlocked. For a fill this rests on the rule that
