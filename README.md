@@ -252,44 +252,51 @@ gate-level checks have not run on a netlist of it.
 `make pnr` runs the whole stock flow and reports setup and hold slack of the
 routed design at both corners, router DRC violations, unrouted nets and any
 port bit of the written SDC without both a minimum and a maximum delay
-(`syn/pnr_sta.tcl`, `syn/report.py --layout`). The block is far past 40,000
-cells, so the layout is run unit by unit from the same config and SDC
-(`make pnr MTC_UNIT=mtc_ctrl`). A unit gets a die for 40% utilization, except
-the two whose port bits need a longer edge (`mtc_near_arb` and
+(`syn/pnr_sta.tcl`, `syn/report.py --layout`). `make pnr PNR_STOP=cts` stops
+after clock tree synthesis and reports setup at WC and hold at BC with
+placement parasitics (`syn/cts_sta.tcl`, `syn/report.py --placed`), and
+`make pnr MTC_REDUCED=1` lays out the reduced configuration. The block is far
+past 40,000 cells, so the layout is run unit by unit from the same config and
+SDC (`make pnr MTC_UNIT=mtc_ctrl`). A unit gets a die for 40% utilization,
+except the two whose port bits need a longer edge (`mtc_near_arb` and
 `mtc_migrate`), which `syn/config.mk` gives a square die with 0.12 um of edge
-per port bit. Reduced-size layouts of the large units were not built,
-because their size comes from the 512-bit datapaths and the per-cycle rates
-that no package constant scales.
+per port bit on one pin layer each way. The arbiter's pins go on M4 and M6
+and on M5 and M7, which halves its edge. Hold is repaired with 20 ps of
+margin.
 
 | Unit | Cells | Die (um) | Last step | Worst setup, WC (ps) | Worst hold, BC (ps) | Router DRC | Every net routed |
 |---|---|---|---|---|---|---|---|
-| `mtc_near_arb` | 6,609 | 186 x 186 | detailed routing, stopped twice for memory (at 30% of the first pass at 14.5 GB, and at 10% at 7 GB when the machine had less than 1.2 GB left) | +0.5 after global routing, +4.6 after CTS | +2.7 after global routing, +0.2 after CTS | not reached | not reached |
-| `mtc_ctrl` (RTL before the save guard) | 36,852 | 112 x 112 | detailed routing, still running when this was written | +7.3 after CTS | 0.0 after CTS | 10,406 after the first pass, 1,369 after the second | not reached |
+| `mtc_near_arb`, first attempt | 6,609 | 93 x 93 | routed to the end, 2 router threads, about 95 minutes at up to 5.2 GB | +33.3 (hold at WC +13.9) | -0.8 | 0 | yes |
+| `mtc_comp`, full size | 125,038 | 287 x 287, 64 `fakeregfile_128x64` | CTS stopped in detailed placement (DPL-0036) after hold repair | +0.1 after setup repair | -725 before hold repair, -238.9 after 991 hold buffers | not reached | not reached |
 
-No unit was routed to the end (`make pnr MTC_UNIT=...`). The figures are
-read from the flow's stage reports after CTS and global routing, because
-`syn/report.py --layout` needs the routed database. The `mtc_near_arb` row is
-from the arbiter with registered grants, whose worst setup path after global
-routing runs from the host's ARVALID to the AR payload. Its router grows by 3
-to 5 GB with every tenth of the 186 um die, more than the 24 GB build machine
-holds. The `mtc_ctrl` router took 86 minutes for its first two passes and was
-still running when this was written, so its violations are not final. `mtc_migrate` was stopped after global placement (40
-minutes) to leave the machine to the other runs, and `mtc_alloc`,
-`mtc_comp`, `mtc_decomp`, `mtc_host` and `mtc_meta` have not been laid out.
+The arbiter rows are from the RTL before the fix of design review row R7-1,
+which changed one term of its cut-in flag. Its first layout routed every net
+with no router violation and met setup at both corners, but missed hold at
+BC by 0.8 ps once the wires were extracted (`syn/pnr_sta.tcl` on the final
+database), because the flow repaired hold with no margin. A second attempt
+with the 20 ps margin was in detailed routing when this was written. The
+compressor met setup after CTS. Its hold violations sit on the write data
+pins of the page buffer's register files, and the flow's hold repair could
+not close them. Its 991 hold buffers could not be
+legalized around the macros, so CTS ended with an error and the chain loop
+could not be timed with wires. No other unit has been placed in this round,
+and no reduced-configuration layout has been run.
 
 ## Release status
 
 Release 1.0 has not been declared. Every feature of the requirements is in
-the RTL and runs at the top level, every target that `make test` measures is
-met, and no known data corruption or hang is open (`doc/known_issues.rst`).
-The sign-off of the layout and of the netlist is not complete:
+the RTL and runs at the top level, and no known data corruption or hang is
+open (`doc/known_issues.rst`). What stands in the way:
 
-- No unit has been routed to the end by `make pnr`, so there is no router
-  DRC figure and no slack after routing (see the layout table above).
-- The gate-level checks of `make gates` passed on a whole-block netlist of an
-  earlier RTL, and the whole block has not been synthesized from the current
-  RTL.
-- The CI run takes longer than the half hour it aims at.
+- One target is missed on this build host's corpus: the last line of its
+  densest ELF page returns 427 cycles after AR with a metadata miss,
+  against 420 (`top_perf_far_latency_dense`, marked known).
+- The whole block was synthesized from the RTL before the size parameters
+  and the last review fixes, with one failing path whose RTL fix has not
+  been synthesized yet. The gate-level checks ran on that netlist.
+- One unit, `mtc_near_arb`, has been routed to the end, and it misses hold
+  at BC by 0.8 ps. The compressor's CTS did not finish, no other unit has
+  been placed, and no reduced-configuration layout has been run.
 
 ## Packages
 
