@@ -460,3 +460,123 @@ TOP_TEST(bw_cap_change) {
   print_stats(bench, "bw_cap_change");
   bench.audit();
 }
+
+namespace {
+
+// Runs on to a point a quarter of the way into a refill window, so that a pair of register writes never straddles
+// a refill
+void align_to_window(Bench& bench, uint64_t reset_cycle) {
+  uint64_t offset = (bench.cycle - reset_cycle) % kWindow;
+  bench.run((kWindow + kWindow / 4 - offset) % kWindow);
+}
+
+uint64_t refill_after(uint64_t cycle, uint64_t reset_cycle) {
+  return reset_cycle + kWindow * ((cycle - reset_cycle) / kWindow + 1);
+}
+
+}  // namespace
+
+// The bucket held one byte short of an admission with background work waiting
+TOP_TEST(bw_cap_exact) {
+  Layout& l = bench.model.layout;
+  l.page_count = 512;
+  l.frame_count = 96;
+  bench.clear_table();
+  auto contents = far_contents(72);
+  for (unsigned i = 0; i < 36; i++) bench.preload_near(i, contents[i]);
+  for (unsigned i = 0; i < 36; i++) {
+    bench.preload_far(100 + i, contents[36 + i], i % 3 == 2);
+    mark_referenced(bench, 100 + i);
+  }
+  bench.start();
+  const uint64_t reset_cycle = bench.cycle - bench.out_of_reset;
+  const uint64_t job_bound = MTC_JOB_TIMEOUT_RESET;
+  CapWrites cap;
+  CapMonitor ports;
+  ports.attach(bench);
+  set_policy(bench, uint32_t(l.frame_count + 1), 0, 0, MTC_BW_BYTES_RESET, MTC_BW_BURST_RESET);
+
+  // Depth one byte short of an admission
+  cap.set(bench, 8192, uint32_t(kAdmitBytes - 1));
+  bench.run(3 * kWindow);
+  cap.migrate(bench, true);
+  bench.run(6 * kWindow);
+
+  // Depth raised to an admission with no refill behind it
+  align_to_window(bench, reset_cycle);
+  cap.set(bench, 0, uint32_t(kAdmitBytes));
+  bench.run(6 * kWindow);
+
+  // Level cut to two bytes short, then one byte per refill. The second refill completes the admission.
+  align_to_window(bench, reset_cycle);
+  cap.set(bench, 0, uint32_t(kAdmitBytes - 2));
+  bench.run(2 * kWindow);
+  align_to_window(bench, reset_cycle);
+  cap.set(bench, 1, uint32_t(kAdmitBytes));
+  uint64_t first_refill = refill_after(bench.cycle, reset_cycle);
+  uint64_t open_refill = first_refill + kWindow;
+  bench.run(4 * kWindow);
+
+  // Back to the reset values so that the waiting jobs drain
+  cap.set(bench, MTC_BW_BYTES_RESET, MTC_BW_BURST_RESET);
+  bench.run(4 * kWindow);
+  uint64_t stop = bench.cycle;
+  quiesce(bench);
+
+  std::vector<CapBurst> background;
+  for (auto& burst : ports.bursts)
+    if (burst.cycle < stop) background.push_back(burst);
+  std::vector<CapJob> jobs = split_jobs(background);
+  BucketModel model(background, jobs, cap, reset_cycle, job_bound);
+  model.run(stop);
+  CapResult& result = model.result;
+
+  unsigned early = 0, opened = 0;
+  uint64_t first_cycle = 0;
+  for (auto& burst : background) {
+    if (burst.cycle < open_refill) early++;
+    if (!first_cycle) first_cycle = burst.cycle;
+    if (burst.cycle >= open_refill && burst.cycle < open_refill + kWindow) opened++;
+  }
+  unsigned not_admissible = 0;
+  for (auto& job : jobs) {
+    uint64_t from = job.last > 3 * job_bound ? job.last - 3 * job_bound : 0;
+    int64_t best = model.best_free(from, job.first);
+    if (best < kAdmitBytes) {
+      not_admissible++;
+      tb_note("bw_cap_exact: %s on slot %u from %llu had at most %lld bytes free before it",
+              job.demotion ? "demotion" : "promotion", job.slot, (unsigned long long)job.first, (long long)best);
+    }
+  }
+
+  std::string trail;
+  for (auto& write : cap.writes)
+    trail += std::string(" ") + (write.kind == CapWrite::kBytes ? "BW_BYTES" : write.kind == CapWrite::kBurst ?
+                                 "BW_BURST" : "MIGRATE") + "=" + std::to_string(write.value) + "@" +
+             std::to_string(write.cycle);
+  tb_note("bw_cap_exact: writes:%s", trail.c_str());
+  tb_note("bw_cap_exact: refills at %llu and %llu, first background burst at %llu, %u bursts before the second "
+          "refill and %u in the window after it, %zu jobs in all",
+          (unsigned long long)first_refill, (unsigned long long)open_refill, (unsigned long long)first_cycle, early,
+          opened, jobs.size());
+  auto counters = bench.read_counters();
+
+  TB_CHECK(early == 0, "%u background bursts before cycle %llu, the first at %llu, while the bucket was one byte "
+           "short of 7,680", early, (unsigned long long)open_refill, (unsigned long long)first_cycle);
+  TB_CHECK(opened > 0, "no background burst in the 1,024 cycles from the refill at %llu that brings the level to "
+           "7,680 (first at %llu)", (unsigned long long)open_refill, (unsigned long long)first_cycle);
+  TB_CHECK(result.overdrawn == 0, "background bursts overdraw the bucket %u times, first at cycle %llu, by up to "
+           "%lld bytes", result.overdrawn, (unsigned long long)result.overdrawn_cycle, (long long)result.overdrawn_by);
+  TB_CHECK(not_admissible == 0, "%u background jobs started without 7,680 free bytes", not_admissible);
+  TB_CHECK(jobs.size() >= 2, "only %zu background jobs, so the work queued behind the cap did not drain",
+           jobs.size());
+  TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 0, "JOB_TIMEOUT %u", counters[MTC_CNT_JOB_TIMEOUT]);
+  auto log = bench.pop_log();
+  for (auto& entry : log)
+    tb_note("bw_cap_exact: log code %u source %u page %#llx", entry.code, entry.source,
+            (unsigned long long)entry.page);
+  TB_CHECK(log.empty(), "%zu errors logged in a run that injects none", log.size());
+  bench.on_cycle = nullptr;
+  print_stats(bench, "bw_cap_exact");
+  bench.audit();
+}
