@@ -259,6 +259,51 @@ four runs failed. Windows of 1,024 cycles that start at least 4T after the
 last register write, with the level within the depth, must carry at most
 ``BW_BYTES`` plus ``BW_BURST``.
 
+Charges are whole bursts, so a bucket that is one byte too generous only
+shows when the level sits exactly on the 7,680 bytes of an admission.
+``bw_cap_exact`` holds it there with demotions waiting behind the cap. The
+depth is first 7,679 bytes, with the bucket filled before the sweep is
+enabled. ``BW_BYTES`` is then written to 0 and ``BW_BURST`` raised to 7,680,
+so the level stays one byte short. Last, ``BW_BURST`` is cut to 7,678 with no
+job open and ``BW_BYTES`` set to 1, with ``BW_BURST`` back at 7,680. The first
+refill after that brings the level to 7,679 and the second to 7,680. No
+background burst may appear before the second refill, and one must appear
+within 1,024 cycles after it. The bucket model, its admission check and its
+overdraw check run on the same bursts. On the design the first burst comes 16
+cycles after the second refill on every seed. The seed only moves the first
+register writes by a few cycles, and the later phases are aligned to the
+refill windows, so the three runs see the same cycles from then on.
+
+We checked the test against two one-byte faults, each applied with ``sed``
+to a copy of the RTL outside the repository and never committed. Both
+change the bucket of the migration engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Design
+     - Seeds 1, 2, 3
+     - First background burst, run times
+   * - as committed
+     - pass
+     - cycle 21,528, 2.6 s, 3.0 s and 3.2 s
+   * - depth one byte larger (``ceiling`` plus 1)
+     - fail
+     - cycle 3,365 to 3,395 with ``BW_BURST`` at 7,679, 3.4 s, 3.9 s and 4.2 s
+   * - one byte more per refill (``refilled`` plus 1)
+     - fail
+     - cycle 10,264, the first refill with ``BW_BYTES`` at 0, 4.3 s, 3.9 s and 4.2 s
+
+The runs are ``make test`` rows ``top_bw_cap_exact``, ``_s2`` and ``_s3``
+(times as reported by the test runner). The last phase catches both
+faults alone. With the sweep enabled only for that phase (a local edit of
+the test that was not committed), both faulty copies started a demotion at
+cycle 20,504, after the first refill, and failed on seeds 1 to 3, while the
+design passed. ``bw_cap_change`` still passes on both faulty
+copies on seeds 1 to 3, because its level never rests one byte from a
+threshold for long.
+
 Cover points
 ------------
 
