@@ -405,37 +405,30 @@ Not run
      - Reason
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit.
-       ``mtc_near_arb`` (on a 186 um die sized for its 6,192 port bits) was
-       placed, clock-tree synthesized and globally routed, and met setup at WC
-       and hold at BC after CTS (+4.6 and +0.2 ps) and after global routing
-       (+0.5 and +2.7 ps, from the flow's own stage reports, because
-       ``syn/report.py --layout`` needs the routed database). Its detailed
-       routing was stopped twice for memory, at 30% of the first pass at
-       14.5 GB and, resumed from the global route, at 10% with 7 GB when the
-       shared 24 GB machine had less than 1.2 GB left. The router grows by
-       3 to 5 GB with every tenth of this die, so the unit cannot be routed
-       on the build machine as it is sized. ``mtc_ctrl`` (RTL before the save
-       guard) met setup by 7.3 ps and hold by 0.0 ps in the flow's CTS report, and
-       its detailed routing left 10,406 violations after the first pass
-       and 1,369 after the second and was still running when this was
-       written. No unit has been routed to
-       the end, so there is no router DRC figure and no slack after routing.
-       ``mtc_migrate`` was stopped after global placement (40 minutes) to
-       leave the machine to the others. ``mtc_alloc``, ``mtc_comp``,
-       ``mtc_decomp``, ``mtc_host`` and ``mtc_meta`` have not been laid out,
-       because each needs more than an hour to route on the build machine,
-       and no reduced-size build has been made.
+       ``mtc_near_arb`` (RTL before the fix of row R7-1, 6,609 cells, a
+       93 um die with its pins on M4 to M7) was routed to the end with every
+       net routed and no router violation. It met setup at WC (+33.3 ps)
+       and BC, and hold at WC (+13.9 ps), but missed hold at BC by 0.8 ps,
+       because the flow repaired hold with no margin. The flow now keeps
+       20 ps of hold margin, and a second attempt was still routing when this
+       was written. The full-size ``mtc_comp`` met setup after CTS (+0.1 ps
+       at WC after repair), but hold at BC failed on the write data pins of
+       the page buffer's register files (-725 ps before repair, -238.9 ps
+       after 991 hold buffers), and the buffers could not be legalized
+       around the macros (DPL-0036), so CTS ended with an error and its
+       chain loop has not been timed with wires. ``mtc_alloc``,
+       ``mtc_host``, ``mtc_meta``, ``mtc_decomp``, ``mtc_migrate`` and
+       ``mtc_ctrl`` have not been placed at full size, and no unit has been
+       laid out at the reduced configuration, because each run takes one to
+       several hours on the build machine and at most two run at once.
    * - Gate-level simulation (``make gates``)
-     - ``make gates`` passed on the synthesis of the block in the README
-       (836,286 cells), which is from an earlier RTL. The reset check passed
-       in Icarus, failed with the reset pin held at X as it must, and the host
-       test passed in Verilator (355 checks in 333 cycles) on the netlist
-       rewritten onto the cells' Liberty functions. A copy of that netlist
-       with one AND2 of the read data path made a NAND2 failed the host test
-       on the first read, as it must. The block has not been synthesized from
-       the current RTL, so neither check has run on a netlist of it. Verilator
-       reports 385 circular signals (UNOPTFLAT) in the netlist's multi-bit
-       nets, which it settles by iteration. The unit reset checks passed on
-       the netlists of ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and
-       ``mtc_alloc`` (``make gates MTC_UNIT=...``) and failed on each with the
-       reset pin held at X, as they must.
+     - ``make gates`` passed on the whole-block netlist of the README
+       (844,431 cells), synthesized from the RTL before the size parameters
+       and the last review fixes. The reset check passed in Icarus, failed
+       with the reset pin held at X as it must, and the host test passed in
+       Verilator (392 checks in 370 cycles). GATES_FAULT The current RTL has
+       not been synthesized, so neither check has run on a netlist of it.
+       The unit reset checks passed on earlier netlists of
+       ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc``
+       (``make gates MTC_UNIT=...``) and failed on each with the reset pin
+       held at X, as they must.

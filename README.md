@@ -228,7 +228,7 @@ its Liberty function. A combinational cell becomes one `assign` and a flop an
 `always` block on its clock and reset pins, while the netlist's 158 modules
 stay as they are. For example, the `AND2x2_ASAP7_75t_R` that drives bit 100 of
 the read beat in `mtc_host_read_data` becomes
-`assign r_o[100] = ( (_3978_) & (_3989_) );`. Verilator's DFG optimizer is
+`assign r_o[100] = ( (_4025_) & (_4036_) );`. Verilator's DFG optimizer is
 switched off (`-fno-dfg`), because its time grows much faster than the
 netlist. With it, a run on the whole block was still in that pass when it was
 stopped after 30 minutes. The generated C++ is compiled at -O0 and one file
@@ -237,17 +237,17 @@ about 240 MB each, whose compilers used 3 GB each within five minutes.
 
 | Netlist | Test | Result |
 |---|---|---|
-| `mtc_top`, 836,286 cells | reset check in Icarus | passed, control outputs known in 24 of 24 cycles (compile 4 min, run 3 min) |
-| `mtc_top`, 836,286 cells | reset check with the reset pin at X | failed as it must |
-| `mtc_top`, 836,286 cells | host test in Verilator | passed, 355 checks in 333 cycles (rewrite 30 s, Verilator and C++ 22 min at 6.2 GB, run 26 s) |
-| the same, with the `AND2x2_ASAP7_75t_R` above made a `NAND2x1_ASAP7_75t_R` | host test in Verilator, with the bench before the fix of its near-tier model, whose first read passed on the clean netlist | failed on the first read, with bit 96 of the data set, as it must, and was then stopped |
-| `mtc_near_arb`, `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` | unit reset check in Icarus | passed (10, 6, 29 and 13 control terms), and the X-reset runs failed as they must |
+| `mtc_top`, 844,431 cells | reset check in Icarus | passed, control outputs known in 24 of 24 cycles |
+| `mtc_top`, 844,431 cells | reset check with the reset pin at X | failed as it must |
+| `mtc_top`, 844,431 cells | host test in Verilator | passed, 392 checks in 370 cycles |
+| the same, with the `AND2` above made a NAND in the rewritten netlist | host test in Verilator | FAULT_RESULT |
+| `mtc_near_arb`, `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` (earlier unit netlists) | unit reset check in Icarus | passed (10, 6, 29 and 13 control terms), and the X-reset runs failed as they must |
 
-The whole `make gates` run took 32 minutes on a machine shared with a layout
-and a CI run. The netlist is the whole-block synthesis in the table above, from
-an earlier RTL, and the planted fault was applied to a copy of it outside the
-repository. The block has not been synthesized from the current RTL, so the
-gate-level checks have not run on a netlist of it.
+The whole `make gates` run took 44 minutes on a machine shared with two
+layouts and a CI run. The netlist is the whole-block synthesis above, from
+the RTL before the size parameters and the last review fixes, and the
+planted fault was applied to a copy of the rewritten netlist outside the
+repository.
 
 `make pnr` runs the whole stock flow and reports setup and hold slack of the
 routed design at both corners, router DRC violations, unrouted nets and any
