@@ -176,12 +176,14 @@ formal:
 COVERAGE_BUILD := $(BUILD)/cov
 COVERAGE_VERILATOR := $(VERILATOR) --coverage-line --coverage-user --output-split 20000 \
   --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# The reduced-size top bench runs in make test only, because its coverage
+# repeats the full bench's at smaller counts and its build is one of the longest
 coverage:
-	$(MAKE) $(addprefix bench-,$(BENCHES)) BUILD=$(COVERAGE_BUILD) TB_OPT=-O1 \
+	$(MAKE) $(addprefix bench-,$(filter-out top_small,$(BENCHES))) BUILD=$(COVERAGE_BUILD) TB_OPT=-O1 \
 	  VERILATOR='$(COVERAGE_VERILATOR)'
 	rm -rf $(COVERAGE_BUILD)/data && mkdir -p $(COVERAGE_BUILD)/data
 	python3 dv/run_tests.py --build $(COVERAGE_BUILD) --coverage $(COVERAGE_BUILD)/data \
-	  --timeout 2400 dv/tests.list
+	  --skip top_small_ --timeout 2400 dv/tests.list
 	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/data/*.dat
 	verilator_coverage --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/data/*.dat
 	python3 dv/coverage_report.py $(COVERAGE_BUILD)/merged.info dv/coverage_exclusions.txt \

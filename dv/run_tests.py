@@ -32,6 +32,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--only", default="")
+    parser.add_argument("--skip", default="", help="leave out tests whose name contains this")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--coverage", default="",
@@ -43,6 +44,7 @@ def main():
         rows = [tuple(field.strip() for field in line.split("|")) for line in listing
                 if line.strip() and not line.lstrip().startswith("#")]
     rows = [row for row in rows if not args.only or args.only in row[0]]
+    rows = [row for row in rows if not args.skip or args.skip not in row[0]]
 
     passed = failed = known = 0
     unexpected = []
