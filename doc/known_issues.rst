@@ -26,15 +26,19 @@ Missed targets
        or a fourth sequence a cycle in the parser would be needed, and
        neither was attempted.
    * - CI run time
-     - A full ``.ci/run`` on a clean clone took 45 minutes (2,702 s) on an
-       8-core machine that was also running a layout, against the half hour
-       CI aims at. Lint, elab, test and formal took 25 minutes together, and
-       coverage and mutants, which run side by side, the other 20. The
-       longest proofs are the allocator's slot runs (``alloc_slot_mixed``
-       1,137 s, ``alloc`` 837 s) and the ``host`` proof at 12 cycles (550 s),
-       three at a time beside the test builds. Most of the rest is the two
-       builds of the top-level bench (plain and with coverage), the top-level
-       tests and the 30 mutant builds of the unit benches.
+     - A full ``.ci/run`` on a clean clone took 66 minutes (3,947 s, 168
+       minutes of user CPU) on the 8-core machine while it also ran two
+       layouts, the gate-level Verilator build of the whole block and three
+       other top-level bench builds (load average about 13), against the
+       half hour CI aims at. Lint, elab, test and formal took 1,492 s, and
+       coverage and mutants side by side the other 2,455 s. The proofs now
+       run at small sizes and the longest took 792 s (``alloc``). The bench
+       builds go through ``ccache``, so a mutant rebuilds only what its fault
+       changes, and coverage no longer builds the reduced-size bench. The
+       run was on the revision before the host and arbiter fixes and
+       reported mutant 12 as a survivor, which is now caught by
+       ``decomp_worst``. ``.ci/run`` has not been timed on an idle machine,
+       so whether it meets the half hour there is not known.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 600 cycles (``make test``, ``top_perf_far_latency``). No target
@@ -409,9 +413,11 @@ Not run
        93 um die with its pins on M4 to M7) was routed to the end with every
        net routed and no router violation. It met setup at WC (+33.3 ps)
        and BC, and hold at WC (+13.9 ps), but missed hold at BC by 0.8 ps,
-       because the flow repaired hold with no margin. The flow now keeps
-       20 ps of hold margin, and a second attempt was still routing when this
-       was written. The full-size ``mtc_comp`` met setup after CTS (+0.1 ps
+       because the flow repaired hold with no margin. With 20 ps of hold
+       margin the second attempt meets setup (+9.3 ps at WC) and hold
+       (+16.4 ps at BC) with every net routed and no router violation. The
+       arbiter has changed since by one term of its cut-in flag (row R7-1),
+       which has not been laid out. The full-size ``mtc_comp`` met setup after CTS (+0.1 ps
        at WC after repair), but hold at BC failed on the write data pins of
        the page buffer's register files (-725 ps before repair, -238.9 ps
        after 991 hold buffers), and the buffers could not be legalized
@@ -426,7 +432,9 @@ Not run
        (844,431 cells), synthesized from the RTL before the size parameters
        and the last review fixes. The reset check passed in Icarus, failed
        with the reset pin held at X as it must, and the host test passed in
-       Verilator (392 checks in 370 cycles). GATES_FAULT The current RTL has
+       Verilator (392 checks in 370 cycles). A copy of the rewritten netlist
+       with the AND of bit 100 of the read data made a NAND failed the host
+       test with 6 errors, as it must. The current RTL has
        not been synthesized, so neither check has run on a netlist of it.
        The unit reset checks passed on earlier netlists of
        ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc``

@@ -283,10 +283,9 @@ void BucketModel::run(uint64_t stop) {
   }
 }
 
-}  // namespace
-
-// BW_BYTES and BW_BURST rewritten while demotions and background promotions run
-TOP_TEST(bw_cap_change) {
+// 36 NEAR pages to demote and 36 referenced FAR pages to promote, then the
+// start of the block. Returns the cycle the reset was released in.
+uint64_t start_cap_pages(Bench& bench) {
   Layout& l = bench.model.layout;
   l.page_count = 512;
   l.frame_count = 96;
@@ -298,7 +297,15 @@ TOP_TEST(bw_cap_change) {
     mark_referenced(bench, 100 + i);
   }
   bench.start();
-  const uint64_t reset_cycle = bench.cycle - bench.out_of_reset;
+  return bench.cycle - bench.out_of_reset;
+}
+
+}  // namespace
+
+// BW_BYTES and BW_BURST rewritten while demotions and background promotions run
+TOP_TEST(bw_cap_change) {
+  Layout& l = bench.model.layout;
+  const uint64_t reset_cycle = start_cap_pages(bench);
   const uint64_t job_bound = MTC_JOB_TIMEOUT_RESET;
   CapWrites cap;
   CapMonitor ports;
@@ -479,17 +486,7 @@ uint64_t refill_after(uint64_t cycle, uint64_t reset_cycle) {
 // The bucket held one byte short of an admission with background work waiting
 TOP_TEST(bw_cap_exact) {
   Layout& l = bench.model.layout;
-  l.page_count = 512;
-  l.frame_count = 96;
-  bench.clear_table();
-  auto contents = far_contents(72);
-  for (unsigned i = 0; i < 36; i++) bench.preload_near(i, contents[i]);
-  for (unsigned i = 0; i < 36; i++) {
-    bench.preload_far(100 + i, contents[36 + i], i % 3 == 2);
-    mark_referenced(bench, 100 + i);
-  }
-  bench.start();
-  const uint64_t reset_cycle = bench.cycle - bench.out_of_reset;
+  const uint64_t reset_cycle = start_cap_pages(bench);
   const uint64_t job_bound = MTC_JOB_TIMEOUT_RESET;
   CapWrites cap;
   CapMonitor ports;

@@ -112,7 +112,10 @@ of the RTL and runs its test. Outside CI: `make model` (rumur), `make fuzz`
 (`SOAK_TESTS`) on `SOAK_SEEDS` seeds from `SOAK_FIRST`, each for
 `SOAK_ROUNDS` rounds of traffic.
 
-A full `.ci/run` on a clean clone took 45 minutes (lint, elab, test and formal 25 of them) on an 8-core machine shared with a layout run, against the half hour it aims at.
+A full `.ci/run` on a clean clone took 66 minutes (3,947 s) on an 8-core
+machine that was also running two layouts and a gate-level build, against
+the half hour it aims at (known issues). It has not been timed on an idle
+machine.
 
 The testbench needs Verilator 5, liblz4 and zlib (Debian packages
 `liblz4-dev` and `zlib1g-dev`). The models need the Debian package `rumur`.
@@ -131,12 +134,12 @@ the requirements.
 | Compressed size over the corpus | at most 1.25 times `LZ4_compress_default` | 1.103 (ELF 1.118, Python 1.101) over 552 pages, alone and back to back | `make test` (`comp_ratio`) |
 | Compressor rate, every corpus page and corner page | 8 input bytes per cycle, 512 cycles plus a fixed depth of 56 | corpus alone: median 538, worst 556 cycles from first line to result; back to back: median 536, worst 554 from result to result; corner pages alone: worst 554 | `make test` (`comp_ratio`, `comp_synthetic_rate`) |
 | Fuzzed streams | 200,000, no hang, no write outside a buffer, no data after an error, at least 99.9% agreement with `LZ4_decompress_safe` | 200,000 with 0 hangs, 0 failures, 99.962% agreement (66 zero-offset streams) | `make fuzz` |
-| Fuzzed streams, CI subset | as above | 40,000 with 0 failures, 99.948% agreement | `make test` (`decomp_fuzz_subset`) |
+| Fuzzed streams, CI subset | as above | 40,000 with 0 failures, 99.960% agreement (14 zero-offset streams), the exact error code on all 22,774 format faults | `make test` (`decomp_fuzz_subset`) |
 | Protocol models | complete with no error | both complete with no error, in seconds | `make model` |
 | Formal proofs (arbiter, FIFO, free path, lock table, job bound, job ownership, host ordering and hazards, allocator slot rule, metadata answers) | proved | six proved unbounded (PDR or k-induction), host port proved to 13 cycles at 4 read and 4 write trackers (abc bmc3, 399 s on a machine with a load average of about 30, where the full-size proof to 12 cycles took 2,972 s), the allocator's five helper proofs and its slot rule unbounded at a prefetch depth of 4 (k-induction over 1 step, smtbmc bitwuzla), the slot rule in four runs of 80 to 735 s wall (54 to 561 s of CPU) where depth 32 took 261 to 1,135 s of CPU, the two metadata answers that cannot occur proved on a 64-entry cache (5 s) | `make formal` (the host proof and the slot runs timed on a loaded machine) |
 | The reduced configuration works | host writes and reads, far reads, demotions and promotions checked against the model | passed at the reduced sizes of `syn/reduced.mk` | `make test` (`top_small_tier_round_trip`) |
-| Coverage over the whole test list | 90% of lines and branches, every cover point hit | 99.0% of lines, 98.6% of branches, 130 of 134 cover bins (the 4 not hit are listed in the known issues) | `make coverage` |
-| Mutants | every row killed, at most two waived | 27 of 30 killed, 2 waived, 1 proved equivalent | `make mutants` |
+| Coverage over the whole test list | 90% of lines and branches, every cover point hit | 99.0% of lines, 98.7% of branches, 130 of 130 cover bins, with every decoder error code raised by the crafted streams of `dv/cases` | `make coverage` (in `.ci/run` on the revision before the host and arbiter fixes) |
+| Mutants | every row killed, at most two waived | 27 of 30 killed, 2 waived, 1 proved equivalent (row 12 by `decomp_worst` since the directed run stopped catching it) | `make mutants` |
 
 The corpus is built from the ELF files and Python sources of the machine
 that runs the tests, so the compression and latency figures depend on it.
@@ -240,7 +243,7 @@ about 240 MB each, whose compilers used 3 GB each within five minutes.
 | `mtc_top`, 844,431 cells | reset check in Icarus | passed, control outputs known in 24 of 24 cycles |
 | `mtc_top`, 844,431 cells | reset check with the reset pin at X | failed as it must |
 | `mtc_top`, 844,431 cells | host test in Verilator | passed, 392 checks in 370 cycles |
-| the same, with the `AND2` above made a NAND in the rewritten netlist | host test in Verilator | FAULT_RESULT |
+| the same, with the `AND2` above made a NAND in the rewritten netlist | host test in Verilator | failed as it must, 6 errors in 392 checks, each with bit 100 of a read line wrong (Verilator and C++ 24 min, run 20 s) |
 | `mtc_near_arb`, `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` (earlier unit netlists) | unit reset check in Icarus | passed (10, 6, 29 and 13 control terms), and the X-reset runs failed as they must |
 
 The whole `make gates` run took 44 minutes on a machine shared with two
@@ -267,15 +270,17 @@ margin.
 | Unit | Cells | Die (um) | Last step | Worst setup, WC (ps) | Worst hold, BC (ps) | Router DRC | Every net routed |
 |---|---|---|---|---|---|---|---|
 | `mtc_near_arb`, first attempt | 6,609 | 93 x 93 | routed to the end, 2 router threads, about 95 minutes at up to 5.2 GB | +33.3 (hold at WC +13.9) | -0.8 | 0 | yes |
+| `mtc_near_arb`, with 20 ps hold margin | 6,609 (7,788 placed) | 93 x 93 | routed to the end, 4 router threads, detailed routing 46 minutes at 6.2 GB, 66 minutes in all | +9.3 (+243.2 at BC, hold at WC +41.7) | +16.4 | 0 | yes |
 | `mtc_comp`, full size | 125,038 | 287 x 287, 64 `fakeregfile_128x64` | CTS stopped in detailed placement (DPL-0036) after hold repair | +0.1 after setup repair | -725 before hold repair, -238.9 after 991 hold buffers | not reached | not reached |
 
 The arbiter rows are from the RTL before the fix of design review row R7-1,
 which changed one term of its cut-in flag. Its first layout routed every net
 with no router violation and met setup at both corners, but missed hold at
 BC by 0.8 ps once the wires were extracted (`syn/pnr_sta.tcl` on the final
-database), because the flow repaired hold with no margin. A second attempt
-with the 20 ps margin was in detailed routing when this was written. The
-compressor met setup after CTS. Its hold violations sit on the write data
+database), because the flow repaired hold with no margin. The second
+attempt, with 20 ps of hold margin, meets setup and hold at both corners
+with every net routed, no router violation and every port bit budgeted
+(`syn/report.py --layout`). The compressor met setup after CTS. Its hold violations sit on the write data
 pins of the page buffer's register files, and the flow's hold repair could
 not close them. Its 991 hold buffers could not be
 legalized around the macros, so CTS ended with an error and the chain loop
@@ -294,9 +299,10 @@ open (`doc/known_issues.rst`). What stands in the way:
 - The whole block was synthesized from the RTL before the size parameters
   and the last review fixes, with one failing path whose RTL fix has not
   been synthesized yet. The gate-level checks ran on that netlist.
-- One unit, `mtc_near_arb`, has been routed to the end, and it misses hold
-  at BC by 0.8 ps. The compressor's CTS did not finish, no other unit has
-  been placed, and no reduced-configuration layout has been run.
+- One unit, `mtc_near_arb`, has been routed to the end and meets setup and
+  hold at both corners, from the RTL before its last one-term fix. The
+  compressor's CTS did not finish, no other unit has been placed, and no
+  reduced-configuration layout has been run.
 
 ## Packages
 
