@@ -243,7 +243,7 @@ about 240 MB each, whose compilers used 3 GB each within five minutes.
 | `mtc_top`, 844,431 cells | reset check in Icarus | passed, control outputs known in 24 of 24 cycles |
 | `mtc_top`, 844,431 cells | reset check with the reset pin at X | failed as it must |
 | `mtc_top`, 844,431 cells | host test in Verilator | passed, 392 checks in 370 cycles |
-| the same, with the `AND2` above made a NAND in the rewritten netlist | host test in Verilator | failed as it must, 6 errors in 392 checks, each with bit 100 of a read line wrong (Verilator and C++ 24 min, run 20 s) |
+| the same, with the `AND2` above made a NAND in the rewritten netlist | host test in Verilator | failed as it must, 6 errors in 392 checks, each a read line with data bit 96 set wrong (Verilator and C++ 24 min, run 20 s) |
 | `mtc_near_arb`, `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` (earlier unit netlists) | unit reset check in Icarus | passed (10, 6, 29 and 13 control terms), and the X-reset runs failed as they must |
 
 The whole `make gates` run took 44 minutes on a machine shared with two
