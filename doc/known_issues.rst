@@ -38,7 +38,9 @@ Missed targets
        run was on the revision before the host and arbiter fixes and
        reported mutant 12 as a survivor, which is now caught by
        ``decomp_worst``. ``.ci/run`` has not been timed on an idle machine,
-       so whether it meets the half hour there is not known.
+       so whether it meets the half hour there is not known. The best figure
+       so far is 45 minutes, for an earlier revision on a machine that ran
+       one layout beside it.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 600 cycles (``make test``, ``top_perf_far_latency``). No target
