@@ -125,6 +125,19 @@ module fv_near_arb
     end
   end
 
+  // The W order holds exactly the AWs taken whose last beat is still to go,
+  // also when an AW and its only beat are taken in one cycle
+  logic [4:0] open_writes_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) open_writes_q <= '0;
+    else open_writes_q <= open_writes_q + 5'(near_req.aw_valid && near_rsp_i.aw_ready)
+                          - 5'(near_req.w_valid && near_rsp_i.w_ready && near_req.w.last);
+  end
+
+  always_comb begin
+    if (rst_ni) assert (5'(u_arb.u_write_order.count_q) == open_writes_q);
+  end
+
   // A W beat is only ever taken from the source whose AW is oldest
   always_comb begin
     if (rst_ni && near_req.w_valid) begin

@@ -23,6 +23,7 @@ module mtc_near_arb
   `include "mtc_assert.svh"
 
   localparam int unsigned Sources = 4;
+  localparam int unsigned OrderCountW = $clog2(WriteOrderDepth + 1);
 
   // Address channel requests
   logic [Sources-1:0] ar_request;
@@ -45,19 +46,23 @@ module mtc_near_arb
     else running_q <= 1'b1;
   end
 
-  logic                write_order_full;
-  logic                write_order_empty;
-  logic [NearSrcW-1:0] write_order_head;
-  logic                aw_fire;
-  logic                w_fire;
-  logic [NearSrcW-1:0] w_source;
-  logic                w_source_valid;
+  logic                   write_order_full;
+  logic                   write_order_empty;
+  logic [   NearSrcW-1:0] write_order_head;
+  logic                   aw_fire;
+  logic                   w_fire;
+  logic                   w_done;
+  logic                   write_order_push;
+  logic                   write_order_pop;
+  logic [OrderCountW-1:0] write_order_count;
+  logic [   NearSrcW-1:0] w_source;
+  logic                   w_source_valid;
 
   // Address channel grants
-  logic [NearSrcW-1:0] ar_grant;
-  logic                ar_grant_valid;
-  logic [NearSrcW-1:0] aw_grant;
-  logic                aw_grant_valid;
+  logic [   NearSrcW-1:0] ar_grant;
+  logic                   ar_grant_valid;
+  logic [   NearSrcW-1:0] aw_grant;
+  logic                   aw_grant_valid;
 
   mtc_near_arb_pick #(
       .BackgroundAge(BackgroundAge),
@@ -87,7 +92,13 @@ module mtc_near_arb
 
   // Write order
 
-  assign aw_fire = aw_grant_valid && near_rsp_i.aw_ready && !write_order_full;
+  assign aw_fire          = aw_grant_valid && near_rsp_i.aw_ready && !write_order_full;
+  assign w_done           = w_fire && near_req_o.w.last;
+
+  // A write whose only beat is taken with its AW is over at once, so it is
+  // never queued, and the FIFO is popped only for a beat it routed
+  assign write_order_push = aw_fire && !(write_order_empty && w_done);
+  assign write_order_pop  = w_done && !write_order_empty;
 
   mtc_fifo #(
       .Width(NearSrcW),
@@ -96,13 +107,13 @@ module mtc_near_arb
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(1'b0),
-      .push_i (aw_fire),
+      .push_i (write_order_push),
       .data_i (aw_grant),
       .full_o (write_order_full),
-      .pop_i  (w_fire && near_req_o.w.last),
+      .pop_i  (write_order_pop),
       .data_o (write_order_head),
       .empty_o(write_order_empty),
-      .count_o()
+      .count_o(write_order_count)
   );
 
   // An AW granted this cycle may send its first beat at once
@@ -174,6 +185,18 @@ module mtc_near_arb
               clk_i, rst_ni)
   `MTC_ASSERT(WFromOldestAw, near_req_o.w_valid |-> !write_order_empty || aw_fire, clk_i, rst_ni)
   `MTC_ASSERT(WOrderNotOverflowed, aw_fire |-> !write_order_full, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // The W order holds exactly the AWs taken whose last beat is still to go
+  int unsigned open_writes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) open_writes_q <= 0;
+    else open_writes_q <= open_writes_q + 32'(aw_fire) - 32'(w_done);
+  end
+
+  `MTC_ASSERT(WOrderHoldsOpenWrites, 32'(write_order_count) == open_writes_q, clk_i, rst_ni)
+`endif
   for (genvar source = 0; source < Sources; source++) begin : g_ready_checks
     `MTC_ASSERT(ArReadyOnlyToRequester, src_rsp_o[source].ar_ready |-> src_req_i[source].ar_valid,
                 clk_i, rst_ni)
