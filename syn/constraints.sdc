@@ -1,16 +1,101 @@
-# One clock at 400 MHz; ports are budgeted at 40 percent of the period each way
-set clock_period 2500
-set io_max [expr {$clock_period * 0.4}]
-set io_min 50
-
-create_clock -name clk -period $clock_period [get_ports clk_i]
+# One clock at 400 MHz for the block and for every unit run from it
+set clk_period 2500
+create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay -max $io_max -clock clk $inputs
-set_input_delay -min $io_min -clock clk $inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $io_min -clock clk [all_outputs]
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design $::env(DESIGN_NAME)
+} else {
+  set design mtc_top
+}
 
-# The reset is synchronized inside the block, so its port is asynchronous
-set_false_path -from [get_ports rst_ni]
+# Budgets in ps
+#   external   a port of mtc_top, 40% of the period outside the block
+#   unit       a boundary between two units, split evenly, so the driver's
+#              output delay and the receiver's input delay add up to a period
+#   arbiter    the arbiter's side of its boundary with a source unit. Its
+#              pass-through paths (source payloads to the near port, near
+#              readys and responses back to the sources) get what the near
+#              port's external budget leaves of 1,500 ps, and the source unit
+#              keeps the rest of the period.
+#   reset      the synchronizer flop in mtc_top to a unit's reset port
+set external_max [expr {$clk_period * 0.4}]
+set unit_max [expr {$clk_period * 0.5}]
+set arbiter_max 1000
+set source_max [expr {$clk_period - $arbiter_max}]
+set reset_max [expr {$clk_period * 0.2}]
+
+# Minimum delays. The block's inputs change no earlier than 50 ps after the
+# edge, and a receiver outside covers 50 ps of its own hold, as before. On a
+# boundary between units both sides take a change at the edge, so the driver
+# holds its output for the clock uncertainty and the receiver covers its own
+# hold, and neither relies on the other.
+set external_min 50
+set boundary_min 0
+
+proc port_list {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    set ports [concat $ports [get_ports -quiet $pattern]]
+  }
+  return $ports
+}
+
+proc budget {ports max min} {
+  set inputs {}
+  set outputs {}
+  foreach port $ports {
+    if {[get_property $port direction] == "input"} {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+  }
+  if {[llength $inputs]} {
+    set_input_delay -max $max -clock clk $inputs
+    set_input_delay -min $min -clock clk $inputs
+  }
+  if {[llength $outputs]} {
+    set_output_delay -max $max -clock clk $outputs
+    set_output_delay -min $min -clock clk $outputs
+  }
+}
+
+# Ports of each unit that are ports of the block
+set external_ports [dict create \
+  mtc_host {ar_valid_i ar_i* ar_ready_o aw_valid_i aw_i* aw_ready_o w_valid_i w_i* w_ready_o
+            r_valid_o r_o* r_ready_i b_valid_o b_o* b_ready_i} \
+  mtc_ctrl {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* prdata_o* pready_o pslverr_o
+            irq_o} \
+  mtc_migrate {far_req_o* far_rsp_i*} \
+  mtc_near_arb {near_req_o* near_rsp_i*}]
+set source_units {mtc_host mtc_meta mtc_alloc mtc_migrate}
+set reset_ports {rst_ni rst_early_ni}
+
+set data_ports [delete_from_list [all_inputs] [get_ports clk_i]]
+set data_ports [concat $data_ports [all_outputs]]
+
+if {$design == "mtc_top"} {
+  budget $data_ports $external_max $external_min
+
+  # The reset port only reaches the synchronizer
+  set_false_path -from [get_ports rst_ni]
+} else {
+  budget $data_ports $unit_max $boundary_min
+  if {[dict exists $external_ports $design]} {
+    budget [port_list [dict get $external_ports $design]] $external_max $external_min
+  }
+  if {$design == "mtc_near_arb"} {
+    budget [port_list {src_req_i* src_rsp_o*}] $arbiter_max $boundary_min
+  } elseif {[lsearch -exact $source_units $design] >= 0} {
+    budget [port_list {near_req_o* near_rsp_i*}] $source_max $boundary_min
+  }
+
+  # In a unit the reset ports carry the synchronized reset, released on a
+  # clock edge, so recovery and removal are timed from them
+  budget [port_list $reset_ports] $reset_max $boundary_min
+}
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk_i]]
+set_load 4.0 [all_outputs]

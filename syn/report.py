@@ -78,14 +78,18 @@ def read_timing(folder):
 
 
 def worst_end_slacks(path):
-    """Worst setup and hold slack of a report_checks -format end report."""
+    """Worst slack of each check of a report_checks -format end report. Checks
+    at the reset pins (path group asynchronous) are recovery and removal."""
     worst = {}
     check = None
     for line in path.read_text().splitlines():
-        if line.startswith("max_delay/setup"):
-            check = "setup"
-        elif line.startswith("min_delay/hold"):
-            check = "hold"
+        header = re.match(r"(max_delay/setup|min_delay/hold) group (\S+)", line)
+        if header:
+            late = header.group(1).startswith("max")
+            if header.group(2) == "asynchronous":
+                check = "recovery" if late else "removal"
+            else:
+                check = "setup" if late else "hold"
         match = re.match(r"\S+ \(.*\)\s+-?[\d.]+\s+-?[\d.]+\s+(-?[\d.]+) \((MET|VIOLATED)\)", line)
         if match and check:
             slack = float(match.group(1))
@@ -98,9 +102,9 @@ def read_layout(folder):
     for path in sorted(folder.glob("pnr_timing_*.txt")):
         corner = path.stem.split("_")[-1]
         worst = worst_end_slacks(path)
-        if sorted(worst) != ["hold", "setup"]:
-            fail(f"no slack figures in {path}")
-        slacks[corner] = (worst["setup"], worst["hold"])
+        if sorted(worst) != ["hold", "recovery", "removal", "setup"]:
+            fail(f"no setup, hold, recovery and removal figures in {path}")
+        slacks[corner] = worst
     if sorted(slacks) != ["BC", "WC"]:
         fail(f"corner reports missing in {folder}")
     drc = folder / "5_route_drc.rpt"
@@ -119,7 +123,7 @@ def read_layout(folder):
 
 def read_placed(folder):
     figures = []
-    for corner, check in (("WC", "setup"), ("BC", "hold")):
+    for corner, check in (("WC", "setup"), ("BC", "hold"), ("WC", "recovery"), ("BC", "removal")):
         path = folder / f"cts_timing_{corner}.txt"
         if not path.exists():
             fail(f"missing {path}")
@@ -198,21 +202,24 @@ def main():
                     print(f"{folder.parent.name}: {len(unbudgeted)} port bits lack a minimum or"
                           f" maximum delay, first {unbudgeted[0]}")
                 bad |= bool(unbudgeted)
-                figures = "  ".join(f"{corner} setup {setup:.1f} hold {hold:.1f}"
-                                    for corner, (setup, hold) in sorted(slacks.items()))
+                figures = "  ".join(
+                    f"{corner} setup {worst['setup']:.1f} hold {worst['hold']:.1f}"
+                    f" recovery {worst['recovery']:.1f} removal {worst['removal']:.1f}"
+                    for corner, worst in sorted(slacks.items()))
                 state = "nets left unrouted" if unrouted else "every net routed"
                 print(f"{folder.parent.name}: {figures}  DRC {violations}  {state}")
                 bad |= violations > 0 or unrouted
-                bad |= any(min(pair) < 0 for pair in slacks.values())
+                bad |= any(min(worst.values()) < 0 for worst in slacks.values())
         sys.exit(1 if bad else 0)
 
     if args.placed:
         bad = False
         for work in args.work:
             for folder in design_folders(work):
-                setup, hold = read_placed(folder)
-                print(f"{folder.parent.name}: after CTS, WC setup {setup:.1f} BC hold {hold:.1f}")
-                bad |= min(setup, hold) < 0
+                setup, hold, recovery, removal = read_placed(folder)
+                print(f"{folder.parent.name}: after CTS, WC setup {setup:.1f} BC hold {hold:.1f}"
+                      f" WC recovery {recovery:.1f} BC removal {removal:.1f}")
+                bad |= min(setup, hold, recovery, removal) < 0
         sys.exit(1 if bad else 0)
 
     rows = []
