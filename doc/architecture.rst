@@ -193,9 +193,9 @@ wake-up.
 A requester listens from the cycle it issues. A wake-up that passes while the
 retry answer is still in the pipeline makes it re-issue as soon as the answer
 arrives. Every waiter also re-issues after ``RETRY_BACKSTOP`` cycles. The
-unlock of a write promotion that timed out carries a flag, and a host write
-waiting for that page (or hearing that wake-up while its retry answer is on
-its way) answers SLVERR instead of re-issuing.
+unlock of a failed write promotion, or of a zero fill that timed out, carries
+a flag, and a host write waiting for that page (or hearing that wake-up while
+its retry answer is on its way) answers SLVERR instead of re-issuing.
 
 Most wake-ups only tell a waiter that its retry may now succeed, and the
 re-issued lookup finds the cause in the table. Two are different, because
@@ -352,8 +352,8 @@ a waiting read needs straight into the tracker's reserved slots, once the
 stream's CRC has checked. The host port registers each forwarded line before
 it counts it and writes its slot, which adds a cycle to a far read. After
 every frame write has its B the engine commits the page NEAR, queues the
-far slot for freeing and unlocks. With no free frame a read runs as a serve
-job and the page stays FAR.
+far slot for freeing and unlocks. With no free frame, or while a host write
+waits for one, a read runs as a serve job and the page stays FAR.
 
 A demand job that finds both stream buffers taken, or that holds one behind
 another decode, takes a buffer from a background promotion. When the decoder

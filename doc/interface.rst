@@ -110,8 +110,8 @@ page. An AXI burst never crosses 4 KiB, so one transaction touches one page
 and the range of lines from the line of its first byte to the line of its last
 byte. Pages at or above the ``PAGE_COUNT`` register answer DECERR with no
 memory access (zero read data, no poison). While the block is disabled
-(``CTRL.ENABLE`` clear) every request answers SLVERR, and read beats carry
-poison.
+(``CTRL.ENABLE`` clear) every request answers SLVERR whatever its page, and
+read beats carry poison.
 
 Bursts
 ~~~~~~
@@ -162,7 +162,9 @@ data. A read whose lines are partly poisoned returns the good lines with OKAY
 and the poisoned ones with SLVERR. A write answers SLVERR when any of its lines
 could not be written (near SLVERR on the write, quarantined page, a write that
 waited longer than ``WRITE_WAIT_TIMEOUT`` cycles for a free frame, or a failed
-zero-fill job).
+zero fill or write promotion). A request accepted while ``CTRL.ENABLE`` is set
+and still in flight when it is cleared may complete or answer SLVERR, and a
+write answered SLVERR then may have written any of its lines.
 
 Ordering
 ~~~~~~~~
@@ -211,10 +213,10 @@ States and transitions
      - demotion of a page whose stream exceeds 3,584 bytes
      - NEAR with ``incompressible`` set (cleared by the next host write)
    * - FAR
-     - host read or write with a free frame, or a background promotion
+     - host read or write given a frame, or a background promotion
      - NEAR
    * - FAR
-     - host read with no free frame (serve job)
+     - host read served without a frame (serve job)
      - FAR with ``referenced`` set
    * - FAR
      - CRC, format or far SLVERR error while decoding
@@ -251,9 +253,9 @@ demotion (nothing is committed and the page stays NEAR with its frame).
    * - demand promotion (read)
      - host read of a FAR page
      - lines returned to the read as they are decoded and checked, page NEAR
-     - CRC, format or far SLVERR: poison, page QUARANTINED. Near SLVERR on the new frame: page stays FAR, the frame is retired.
+     - CRC, format or far SLVERR: poison, page QUARANTINED. Near SLVERR on a frame write: page stays FAR, the frame is retired, the read still gets its decoded lines with OKAY.
    * - serve
-     - host read of a FAR page with no free frame
+     - host read of a FAR page while no frame is free or a host write waits for one
      - lines returned, page stays FAR, ``referenced`` set
      - as for the promotion, without a frame
    * - demand promotion (write)
@@ -263,7 +265,7 @@ demotion (nothing is committed and the page stays NEAR with its frame).
    * - zero fill
      - host write to a ZERO page
      - frame written with zeros, page NEAR, then the write completes
-     - page QUARANTINED with no location, the frame retired, the write answers SLVERR
+     - Near SLVERR: page QUARANTINED with no location, the frame retired, the write answers SLVERR
    * - demotion
      - CLOCK sweep, free frames below the low watermark
      - page FAR, ZERO or NEAR+incompressible, the frame freed where it is no longer used
@@ -276,15 +278,19 @@ demotion (nothing is committed and the page stays NEAR with its frame).
 A demand job may take a stream buffer away from a background promotion,
 which is then abandoned with its page still FAR. Every job has a watchdog of
 ``JOB_TIMEOUT`` cycles counted from the time it holds a stream buffer or the
-compressor. A job that passes it ends with ``JOB_TIMEOUT``, leaves its page in
-the state it had, and poisons the lines it had not yet returned. Every host
-write waiting for a write promotion that passes it answers SLVERR, because a
-replay would find the page FAR and start the same promotion again.
+compressor, or for a zero fill from its first zero write. A demotion's wait
+for the page's writes has its own watchdog of the same length. A job that
+passes its watchdog ends with ``JOB_TIMEOUT``, leaves its page in the state it
+had, and poisons the lines it had not yet returned. Every host write waiting
+on a zero fill or a write promotion whose watchdog fired answers SLVERR,
+because a replay would find the page unchanged and start the same job again.
 
-A failed zero fill cannot leave the page ZERO, because the waiting write
-would then replay, start a new zero fill and hide the error. The page is
-quarantined instead (it held no data), the write answers SLVERR, and software
-releases the page to ZERO when it wants it back.
+A zero fill that fails on a near SLVERR cannot leave the page ZERO, because
+the waiting write would then replay, start a new zero fill and hide the error.
+The page is quarantined instead (it held no data), the write answers SLVERR,
+and software releases the page to ZERO when it wants it back. After a
+watchdog the page may stay ZERO, because its waiting writes are answered
+rather than replayed.
 
 Metadata answers
 ~~~~~~~~~~~~~~~~
@@ -424,13 +430,24 @@ A single-bit error is corrected, counted, and the corrected entry is written
 back later (it is marked dirty). An uncorrectable entry, a near SLVERR on the
 fill, or a failed check makes the page QUARANTINED with its location fields
 cleared. The error is logged with the syndrome, and the QUARANTINED entry is
-written back. No far read is ever sized from an entry that failed these
-checks.
+written back. An entry with a single-bit error that then fails a check counts
+only as uncorrectable (``META_UNCORR``), not in ``META_CORR``. No far read is
+ever sized from an entry that failed these checks.
 
 Where a part of the table cannot be written (a write-back fails four times),
-the block remembers the failed 4 KiB block of the table. Entries in that block
-then always read as QUARANTINED and are never written back, so a damaged table
-region costs its own pages and never blocks other pages.
+the block remembers the failed table block, which is the aligned 4 KiB of the
+near tier that holds the entry. With ``TABLE_BASE`` at 0x800, for example,
+the first block holds the entries of pages 0 to 127. Entries in a failed block
+then always read as QUARANTINED and are never written back.
+
+The block keeps up to eight runs of consecutive failed blocks. A failed block
+inside a run changes nothing, and one next to a run extends it. When all eight
+runs are in use, a failed block that touches none of them joins the nearest
+run, and the blocks between them then count as failed too. Up to eight
+separate damaged regions of any length therefore cost only their own pages.
+Only a ninth separate region can cost healthy pages (those whose entries lie
+in the blocks between it and its nearest run). A successful ``INIT`` clears
+the failed blocks.
 
 Far-tier streams
 ----------------
@@ -451,9 +468,14 @@ that starts at or below byte 4,064 end in the last 5 bytes once it has left
 its fast loop.
 
 Lines are returned to the host only after the whole stream has arrived and
-its CRC has matched. A stream whose CRC matches but which breaks a format
-rule later (possible only when the stored stream was written wrongly) returns
-the lines decoded before the fault and poisons the rest.
+its CRC has matched. A stream whose CRC matches can still break a format rule
+when it was written wrongly. The lines decoded before the fault are then
+returned only when the whole stream has arrived and its CRC has matched before
+the decoder reaches the fault, and otherwise every line of the read is
+poisoned. A line that holds literals of the faulting sequence may be returned
+or poisoned. For example, a stream with a correct CRC that decodes 600 bytes,
+then has a zero offset and 2,400 more bytes after it, poisons line 0 too,
+because the decoder reaches the fault before the last beat arrives.
 
 Format errors
 ~~~~~~~~~~~~~
@@ -540,6 +562,8 @@ a corrupted stream can show either its CRC error or a format error.
 
 Memory ports
 ------------
+
+A DECERR from either memory is handled as SLVERR.
 
 Near port
 ~~~~~~~~~

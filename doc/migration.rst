@@ -8,6 +8,11 @@ promotions) are started by the CLOCK sweep, at most three at a time. This
 section gives what the engine does that can be seen at the ports and in the
 counters, and the bandwidth cap on background jobs.
 
+A host read of a FAR page is promoted when a near frame is free and no host
+write is waiting for one. Otherwise it runs as a serve job, which returns the
+lines from the decompress buffer and leaves the page FAR, so a frame freed by
+a demotion goes to a waiting write.
+
 Traffic at the ports
 --------------------
 
@@ -228,7 +233,8 @@ consequences for software:
   have been issued.
 * A background job is started only with its bytes in hand, so no page stays
   locked for the cap whatever the two registers are set to. There are at most
-  three background jobs, so one job slot always stays free for demand jobs.
+  three background jobs, so they leave one job slot to demand jobs, with the
+  exception given under Number of job slots.
 * Nothing is reserved while ``ENABLE`` is clear, and no stream buffer or
   compressor is granted to a background job. A background job still waiting
   for one then ends without a commit (a promotion frees its frame), so a
@@ -242,7 +248,7 @@ Demotion outcomes
 -----------------
 
 A demotion ends in exactly one of the outcomes below, each counted once in
-the counter named. Only a failure of the block's own traffic is logged.
+the counter named. Only the outcomes of the last row are logged.
 
 .. list-table::
    :header-rows: 1
@@ -260,8 +266,8 @@ the counter named. Only a failure of the block's own traffic is logged.
    * - stream longer than 3,584 bytes
      - ``INCOMPRESSIBLE``
      - NEAR with ``incompressible`` set
-   * - host write before the commit, or the wait for the page's writes passed
-       ``JOB_TIMEOUT``
+   * - commit answered aborted because a host write reached the page, or the
+       watchdog fired while the demotion waited for the page's writes
      - ``ABORT``
      - NEAR, and a slot already written is freed
    * - the class of the stream has no free slot
@@ -270,7 +276,8 @@ the counter named. Only a failure of the block's own traffic is logged.
    * - ``ENABLE`` cleared before the demotion took the compressor
      - none
      - NEAR
-   * - near or far SLVERR, or ``JOB_TIMEOUT`` while compressing or writing
+   * - near or far SLVERR, or the watchdog fired once compression had started,
+       even if a host write has reached the page since
      - error counter and log
      - NEAR, and the new slot is freed or retired
 
@@ -395,8 +402,14 @@ fewer jobs are built.
 
 Two rules scale with the parameter:
 
-* At most ``min(3, Jobs - 1)`` background jobs run at a time, so one slot
-  always stays free for demand jobs. With 2 slots that is one background job.
+* At most ``min(3, Jobs - 1)`` background jobs run at a time, so one slot is
+  left for demand jobs. With 2 slots that is one background job. A slot whose
+  background job was ended by its watchdog is not offered to a new job until
+  its memory responses are in, and it no longer counts as a background job.
+  Such a slot is neither free nor background, so three new background jobs
+  can take the other slots and demand jobs can then find every slot busy
+  until a job ends. With ``JOB_TIMEOUT`` = 1 and background jobs running,
+  background bursts are outstanding on all four slots at once.
 * The delayed free queue keeps 2 places per job slot for job frees, and a
   ``RELEASE`` command is taken only while the rest of the queue has room.
 

@@ -16,9 +16,12 @@ Access rules
 ------------
 
 Every access takes exactly one wait state: ``PREADY`` is low in the first
-access cycle and high in the second. Writes honour ``PSTRB`` per byte on
-read-write registers. On command, pop and clear registers any write acts,
-whatever its strobes and data.
+access cycle and high in the second. A write takes effect in its first access
+cycle (``PENABLE`` high, ``PREADY`` low), and that is the cycle meant wherever
+an event is said to fall in the same cycle as a write. Writes honour ``PSTRB``
+per byte on read-write and RW1C registers, so a status bit in a byte whose
+strobe is low is not cleared. On command, pop and clear registers any write
+acts, whatever its strobes and data.
 
 ``PSLVERR`` is asserted, and the write has no effect, in these cases:
 
@@ -197,23 +200,24 @@ Register map
      - ``BW_BYTES``
      - RW
      - 0x0000_1000
-     - background bytes added to the bandwidth cap's bucket every 1,024
-       cycles (see the migration engine section)
+     - bits 31:0, background bytes added to the bandwidth cap's bucket every
+       1,024 cycles (see the migration engine section)
    * - 0x10C
      - ``BW_BURST``
      - RW
      - 0x0000_4000
-     - depth of the bandwidth cap's bucket in bytes
+     - bits 31:0, depth of the bandwidth cap's bucket in bytes
    * - 0x110
      - ``WRITE_WAIT_TIMEOUT``
      - RW
      - 0x0001_0000
-     - cycles a host write may wait for a frame before it answers SLVERR
+     - bits 31:0, cycles a host write may wait for a frame before it answers
+       SLVERR
    * - 0x114
      - ``JOB_TIMEOUT``
      - RW
      - 0x0000_1000
-     - job watchdog bound in cycles
+     - bits 31:0, job watchdog bound in cycles
    * - 0x118
      - ``RETRY_BACKSTOP``
      - RW
@@ -562,7 +566,7 @@ from zero. Several reports of one kind in a cycle add together.
    * - 14
      - 0x238
      - ``ABORT``
-     - demotions aborted by a host write
+     - demotions aborted (see Demotion outcomes)
    * - 15
      - 0x23C
      - ``EMPTY_RING``
@@ -570,7 +574,7 @@ from zero. Several reports of one kind in a cycle add together.
    * - 16
      - 0x240
      - ``SERVE``
-     - far reads served without a free frame
+     - far reads served from the decompress buffer (serve jobs)
    * - 17
      - 0x244
      - ``PREEMPT``
