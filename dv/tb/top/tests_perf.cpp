@@ -3,10 +3,14 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <cstring>
+#include <filesystem>
+#include <map>
 #include <set>
 #include <stdexcept>
 #include <string>
 
+#include "Vmtc_top.h"
 #include "mtc_regs.h"
 #include "tests.h"
 
@@ -37,10 +41,10 @@ void warm(Bench& bench, const std::vector<uint64_t>& pages) {
   bench.drain();
 }
 
-// Sequences of an LZ4 block, one per token
-unsigned lz4_sequences(const std::vector<uint8_t>& block) {
+// Output bytes of each sequence of an LZ4 block
+std::vector<unsigned> lz4_outputs(const std::vector<uint8_t>& block) {
   size_t at = 0;
-  unsigned sequences = 0;
+  std::vector<unsigned> outputs;
   auto length = [&](unsigned nibble) {
     size_t total = nibble;
     if (nibble == 15)
@@ -53,13 +57,50 @@ unsigned lz4_sequences(const std::vector<uint8_t>& block) {
   };
   while (at < block.size()) {
     uint8_t token = block[at++];
-    sequences++;
-    at += length(token >> 4);
-    if (at >= block.size()) break;
+    size_t literals = length(token >> 4);
+    at += literals;
+    if (at >= block.size()) {
+      outputs.push_back(unsigned(literals));
+      break;
+    }
     at += 2;
-    length(token & 15);
+    outputs.push_back(unsigned(literals + length(token & 15) + 4));
   }
-  return sequences;
+  return outputs;
+}
+
+// Decode cycles of the parser and planner alone, as the architecture describes them. Literal windows, extension
+// runs and stream arrival are left out, so the figure only ranks pages for simulation.
+unsigned planner_cycles(const std::vector<unsigned>& outputs) {
+  size_t pushed = 0, head = 0;
+  unsigned left = 0, cycle = 0;
+  bool current = false;
+  std::vector<unsigned> pushed_at(outputs.size());
+  auto ready = [&](size_t index) { return index < pushed && pushed_at[index] < cycle; };
+  while (head < outputs.size() || current) {
+    cycle++;
+
+    // One beat: the current sequence, then up to three more while each ends inside it
+    if (!current && ready(head)) {
+      left = outputs[head++];
+      current = true;
+    }
+    if (current) {
+      unsigned position = std::min(16u, left);
+      left -= position;
+      for (unsigned merged = 1; left == 0 && merged < 4 && position < 16 && ready(head); merged++) {
+        left = outputs[head++];
+        unsigned take = std::min(16 - position, left);
+        left -= take;
+        position += take;
+      }
+      current = left != 0;
+    }
+
+    // Parser: three sequences a cycle into a 16-entry queue
+    for (unsigned i = 0; i < 3 && pushed < outputs.size() && pushed - head < 16; i++) pushed_at[pushed++] = cycle;
+  }
+  return cycle;
 }
 
 std::vector<uint8_t> lz4_block(const PageBytes& page) {
@@ -68,6 +109,62 @@ std::vector<uint8_t> lz4_block(const PageBytes& page) {
                                     4096, int(out.size()));
   out.resize(length > 0 ? size_t(length) : 0);
   return out;
+}
+
+// Every page of every ELF file under the corpus directories, the keep pages with the highest planner estimate
+std::vector<Page> slowest_elf_pages(const std::vector<std::string>& dirs, size_t keep, size_t& scanned) {
+  namespace fs = std::filesystem;
+  std::set<std::string> files;
+  for (const auto& dir : dirs) {
+    std::error_code error;
+    fs::recursive_directory_iterator walk(dir, fs::directory_options::skip_permission_denied, error);
+    for (; !error && walk != fs::recursive_directory_iterator(); walk.increment(error)) {
+      std::error_code entry_error;
+      if (!walk->is_regular_file(entry_error)) continue;
+      fs::path real = fs::canonical(walk->path(), entry_error);
+      if (!entry_error && fs::file_size(real, entry_error) >= 8192 && !entry_error) files.insert(real.string());
+    }
+  }
+
+  // A min-heap on the estimate holds the pages kept so far
+  using Entry = std::pair<unsigned, Page>;
+  auto later = [](const Entry& a, const Entry& b) { return a.first > b.first; };
+  std::vector<Entry> heap;
+  std::set<std::array<uint8_t, 4096>> kept;
+  std::vector<char> contents;
+  scanned = 0;
+  for (const auto& path : files) {
+    FILE* file = std::fopen(path.c_str(), "rb");
+    if (!file) continue;
+    std::error_code error;
+    contents.resize(fs::file_size(path, error));
+    size_t got = std::fread(contents.data(), 1, contents.size(), file);
+    std::fclose(file);
+    if (got < 8192 || std::memcmp(contents.data(), "\x7f" "ELF", 4) != 0) continue;
+    for (size_t offset = 0; offset + 4096 <= got; offset += 4096) {
+      Page page;
+      page.kind = PageClass::Elf;
+      std::memcpy(page.bytes.data(), contents.data() + offset, 4096);
+      if (std::all_of(page.bytes.begin(), page.bytes.end(), [](uint8_t byte) { return byte == 0; })) continue;
+      auto block = lz4_block(page.bytes);
+      if (block.empty() || block.size() > kStreamMax) continue;
+      scanned++;
+      unsigned estimate = planner_cycles(lz4_outputs(block));
+      if (heap.size() == keep && estimate <= heap.front().first) continue;
+      if (!kept.insert(page.bytes).second) continue;
+      page.source = path + "@" + std::to_string(offset);
+      heap.push_back({estimate, page});
+      std::push_heap(heap.begin(), heap.end(), later);
+      if (heap.size() > keep) {
+        std::pop_heap(heap.begin(), heap.end(), later);
+        kept.erase(heap.back().second.bytes);
+        heap.pop_back();
+      }
+    }
+  }
+  std::vector<Page> pages;
+  for (auto& entry : heap) pages.push_back(entry.second);
+  return pages;
 }
 
 // Port timestamps of one far read: metadata fill, far AR, first and last far beat, and the frame write of line 63
@@ -140,6 +237,89 @@ TOP_TEST(perf_near_throughput) {
           warm_rate, random_rate, cold_rate, count);
   print_stats(bench, "perf_near_throughput");
   TB_CHECK(warm_rate >= 0.9, "throughput %.3f lines/cycle is below 0.9", warm_rate);
+}
+
+// Uniformly random reads over a random set of 4,096 warm pages of a 65,536-page table
+TOP_TEST(perf_near_random) {
+  Layout& layout = bench.model.layout;
+  layout.page_count = 65536;
+  bench.clear_table();
+  std::vector<uint64_t> pool;
+  for (uint64_t page = 0; page < layout.page_count; page++) pool.push_back(page);
+  for (size_t i = pool.size(); i > 1; i--) std::swap(pool[i - 1], pool[bench.rng.below(unsigned(i))]);
+  std::vector<uint64_t> pages(pool.begin(), pool.begin() + 4096);
+  for (uint64_t page : pages) bench.preload_near(page, random_page(bench.rng));
+  fixed_latency(bench.near, 60);
+  bench.start();
+  full_speed_host(bench);
+  warm(bench, pages);
+
+  // Under uniform references a set of k > 4 pages keeps 4 of them whatever it evicts, so 1 - 4/k of its reads miss
+  std::vector<unsigned> set_pages(1024, 0);
+  for (uint64_t page : pages) set_pages[page % 1024]++;
+  double expected_misses = 0;
+  for (unsigned count : set_pages)
+    if (count > 4) expected_misses += double(count - 4) / double(pages.size());
+
+  // Metadata fills, by the table line they read
+  std::multimap<uint64_t, uint64_t> fills;
+  bench.near.on_ar = [&](uint8_t id, uint64_t addr, unsigned) {
+    if ((id >> 6) == 0) fills.insert({addr / 64, tb_cycle()});
+  };
+
+  uint64_t held = 0, full = 0, cycles = 0;
+  bench.on_cycle = [&] {
+    Vmtc_top* t = bench.top;
+    cycles++;
+    held += t->host_arvalid_i && !t->host_arready_o;
+    full += bench.host.reads_outstanding() >= 64;
+  };
+  const unsigned count = unsigned(bench.args.num("count", 4000));
+  std::vector<HostTxnPtr> reads;
+  for (unsigned i = 0; i < count; i++) {
+    reads.push_back(line_read(uint8_t(bench.rng.below(256)), pages[bench.rng.below(unsigned(pages.size()))],
+                              bench.rng.below(64), 1));
+    bench.host.push(reads.back());
+  }
+  bench.drain();
+  bench.near.on_ar = nullptr;
+  bench.on_cycle = nullptr;
+
+  // A read counts as a miss when a fill of its table line went out while it waited
+  uint64_t first = ~0ULL, last = 0;
+  std::vector<uint64_t> hit_latency, miss_latency;
+  for (auto& read : reads) {
+    TB_CHECK(read->rresp[0] == kOkay && !read->rpoison[0], "read of page %llu answered %u",
+             (unsigned long long)read->page(), read->rresp[0]);
+    first = std::min(first, read->accept_cycle);
+    last = std::max(last, read->done_cycle);
+    bool missed = false;
+    auto range = fills.equal_range(layout.entry_addr(read->page()) / 64);
+    for (auto it = range.first; it != range.second; ++it)
+      missed |= it->second >= read->accept_cycle && it->second <= read->first_cycle;
+    (missed ? miss_latency : hit_latency).push_back(read->first_cycle - read->accept_cycle);
+  }
+
+  auto mean = [](const std::vector<uint64_t>& values) {
+    double total = 0;
+    for (uint64_t value : values) total += double(value);
+    return values.empty() ? 0.0 : total / double(values.size());
+  };
+  double rate = double(count) / double(last - first + 1);
+  tb_note("perf_near_random: %.3f lines/cycle over %u reads of 4,096 random warm pages (target 0.9), 60-cycle near "
+          "model",
+          rate, count);
+  tb_note("perf_near_random: %zu metadata fills, %.1f%% of reads (%.1f%% expected from the set occupancy)", fills.size(),
+          100.0 * double(fills.size()) / double(count), 100.0 * expected_misses);
+  tb_note("perf_near_random: AR to first beat on a hit mean %.1f median %llu, on a miss mean %.1f median %llu (%zu "
+          "reads)",
+          mean(hit_latency), (unsigned long long)median(hit_latency), mean(miss_latency),
+          (unsigned long long)median(miss_latency), miss_latency.size());
+  tb_note("perf_near_random: AR held by the block %llu of %llu cycles, %.1f per fill, the host at 64 reads %llu cycles",
+          (unsigned long long)held, (unsigned long long)cycles, double(held) / double(std::max<size_t>(fills.size(), 1)),
+          (unsigned long long)full);
+  print_stats(bench, "perf_near_random");
+  TB_CHECK(rate >= 0.9, "throughput %.3f lines/cycle is below 0.9", rate);
 }
 
 // Cycles added to the near latency on a metadata hit, one read at a time
@@ -302,57 +482,58 @@ TOP_TEST(perf_far_latency) {
   bench.audit();
 }
 
-// The far-page latency of perf_far_latency on the ELF pages whose LZ4_compress_default blocks hold the
-// most sequences
+// The far-page latency of perf_far_latency with a metadata miss, on every page of a larger corpus and on the pages
+// of all the ELF files that the planner estimate ranks slowest
 TOP_TEST(perf_far_latency_dense) {
   CorpusOptions options;
   options.elf_pages = bench.args.num("elf_pages", 1024);
-  options.python_pages = 0;
-  options.zero_pages = options.random_pages = options.repeat_pages = 0;
+  options.python_pages = bench.args.num("python_pages", 256);
   std::vector<Page> corpus;
   try {
     corpus = build_corpus(options);
   } catch (const std::exception& error) {
     tb_fail("%s", error.what());
   }
-  struct Dense {
-    const Page* page;
-    unsigned sequences;
-    size_t length;
-  };
-  std::vector<Dense> ranked;
-  std::set<std::array<uint8_t, 4096>> seen;
-  for (auto& page : corpus) {
-    if (!seen.insert(page.bytes).second) continue;
-    auto block = lz4_block(page.bytes);
-    if (block.empty() || block.size() > kStreamMax) continue;
-    ranked.push_back(Dense{&page, lz4_sequences(block), block.size()});
-  }
-  std::sort(ranked.begin(), ranked.end(), [](const Dense& a, const Dense& b) {
-    return a.sequences != b.sequences ? a.sequences > b.sequences : a.page->source < b.page->source;
-  });
-  const unsigned count = unsigned(bench.args.num("pages", 16));
-  TB_CHECK(ranked.size() >= count, "only %zu compressible ELF pages", ranked.size());
-  unsigned typical = ranked[ranked.size() / 2].sequences;
-  ranked.resize(count);
-  std::string counts;
-  for (auto& dense : ranked) counts += " " + std::to_string(dense.sequences) + "/" + std::to_string(dense.length);
-  tb_note("perf_far_latency_dense: %zu ELF pages, median %u sequences, the %u with the most (sequences/stream "
-          "bytes):%s",
-          corpus.size(), typical, count, counts.c_str());
 
-  // Every page twice: one copy is served once to warm its entry, the other stays cold
-  const unsigned near_pages = 2 * count + 8;
-  bench.model.layout.frame_count = near_pages;
+  size_t scanned = 0;
+  std::vector<Page> pool = slowest_elf_pages(options.elf_dirs, bench.args.num("ranked", 256), scanned);
+
+  struct Candidate {
+    const Page* page;
+    unsigned sequences, estimate;
+    size_t length;
+    uint64_t number = 0, cycles = 0;
+    uint64_t stage[kStages] = {};
+  };
+  std::set<std::array<uint8_t, 4096>> seen;
+  auto candidates_of = [&](const std::vector<Page>& pages) {
+    std::vector<Candidate> found;
+    for (auto& page : pages) {
+      if (!seen.insert(page.bytes).second) continue;
+      auto block = lz4_block(page.bytes);
+      if (block.empty() || block.size() > kStreamMax) continue;
+      auto outputs = lz4_outputs(block);
+      found.push_back(Candidate{&page, unsigned(outputs.size()), planner_cycles(outputs), block.size()});
+    }
+    return found;
+  };
+  std::vector<Candidate> candidates = candidates_of(corpus);
+  const size_t whole = candidates.size();
+  std::vector<Candidate> ranked = candidates_of(pool);
+  std::sort(ranked.begin(), ranked.end(), [](const Candidate& a, const Candidate& b) { return a.estimate > b.estimate; });
+  candidates.insert(candidates.end(), ranked.begin(), ranked.end());
+  tb_note("perf_far_latency_dense: %zu compressible pages of a corpus of %zu, and the %zu other pages with the highest "
+          "planner estimate (%u to %u cycles) of all %zu compressible pages of the ELF files",
+          whole, corpus.size(), ranked.size(), ranked.empty() ? 0 : ranked.back().estimate,
+          ranked.empty() ? 0 : ranked.front().estimate, scanned);
+  const unsigned shown = unsigned(bench.args.num("pages", 16));
+  TB_CHECK(candidates.size() >= shown, "only %zu compressible pages", candidates.size());
+
+  // Every page is read once, so each read finds its entry cold
   bench.clear_table();
-  preload_near_range(bench, 0, near_pages);
-  std::vector<uint64_t> warm_pages, cold_pages;
-  for (unsigned i = 0; i < count; i++) {
-    auto bytes = std::make_shared<PageBytes>(ranked[i].page->bytes);
-    bench.preload_far(256 + i, bytes);
-    warm_pages.push_back(256 + i);
-    bench.preload_far(512 + i, bytes);
-    cold_pages.push_back(512 + i);
+  for (size_t i = 0; i < candidates.size(); i++) {
+    candidates[i].number = 256 + i;
+    bench.preload_far(candidates[i].number, std::make_shared<PageBytes>(candidates[i].page->bytes));
   }
   fixed_latency(bench.near, 60);
   fixed_latency(bench.far, 60);
@@ -361,73 +542,56 @@ TOP_TEST(perf_far_latency_dense) {
 
   FarMarks marks;
   marks.attach(bench, true);
-
-  struct Split {
-    std::vector<uint64_t> totals;
-    std::vector<uint64_t> stage[kStages];
-    uint64_t worst = 0, worst_page = 0;
-    uint64_t worst_stage[kStages] = {};
-  } hit, miss;
-  auto measure = [&](uint64_t page, Split& split) {
-    auto read = line_read(uint8_t(page), page, 63, 1);
+  for (auto& candidate : candidates) {
+    auto read = line_read(uint8_t(candidate.number), candidate.number, 63, 1);
     marks.clear();
     bench.host.push(read);
     bench.drain();
-    TB_CHECK(read->rresp[0] == kOkay && !read->rpoison[0], "read of page %llu answered %u", (unsigned long long)page,
-             read->rresp[0]);
-    uint64_t total = read->first_cycle - read->accept_cycle;
-    split.totals.push_back(total);
-    uint64_t fill = std::max(marks.fill, read->accept_cycle);
-    uint64_t values[kStages] = {fill - read->accept_cycle,        marks.far_ar - fill,
-                                marks.far_first - marks.far_ar,   marks.line - marks.far_first,
-                                marks.line - marks.far_last,      read->first_cycle - marks.line};
-    bool complete = marks.far_ar && marks.far_first && marks.line;
-    for (unsigned i = 0; complete && i < kStages; i++) split.stage[i].push_back(values[i]);
-    if (total >= split.worst) {
-      split.worst = total;
-      split.worst_page = page;
-      for (unsigned i = 0; i < kStages; i++) split.worst_stage[i] = complete ? values[i] : 0;
-    }
-  };
-  auto print = [&](const char* what, const Split& split) {
-    std::string text;
-    for (unsigned i = 0; i < kStages; i++) {
-      char part[96];
-      std::snprintf(part, sizeof part, "%s%s %llu/%llu/%llu", i ? ", " : "", stage_names[i],
-                    (unsigned long long)median(split.stage[i]), (unsigned long long)largest(split.stage[i]),
-                    (unsigned long long)split.worst_stage[i]);
-      text += part;
-    }
-    tb_note("perf_far_latency_dense: %s: AR to first beat of line 63 max %llu (page %llu) median %llu (target %llu)",
-            what, (unsigned long long)split.worst, (unsigned long long)split.worst_page,
-            (unsigned long long)median(split.totals), (unsigned long long)kFarLatencyTarget);
-    tb_note("perf_far_latency_dense: %s, median/max/in the slowest read: %s", what, text.c_str());
-  };
-
-  // Serve jobs warm the entries, then every frame is released and the pages are promoted
-  for (uint64_t page : warm_pages) {
-    bench.host.push(line_read(1, page, 0, 1));
-    bench.drain();
+    TB_CHECK(read->rresp[0] == kOkay && !read->rpoison[0], "read of %s answered %u",
+             candidate.page->source.c_str(), read->rresp[0]);
+    TB_CHECK(marks.fill > read->accept_cycle && marks.far_ar && marks.far_first && marks.line,
+             "read of %s found its entry cached or reached no frame write of line 63", candidate.page->source.c_str());
+    candidate.cycles = read->first_cycle - read->accept_cycle;
+    uint64_t values[kStages] = {marks.fill - read->accept_cycle,   marks.far_ar - marks.fill,
+                                marks.far_first - marks.far_ar,    marks.line - marks.far_first,
+                                marks.line - marks.far_last,       read->first_cycle - marks.line};
+    std::copy(values, values + kStages, candidate.stage);
   }
-  for (uint64_t page = 0; page < near_pages; page++) {
-    bench.command(MTC_OP_RELEASE, page);
-    bench.model.release(page, bench.cycle);
-  }
-  bench.run_until([&] { return bench.apb_read(MTC_FREE_FRAMES) == near_pages; }, 20000, "released frames to return");
-  for (uint64_t page : warm_pages) measure(page, hit);
-  for (uint64_t page : cold_pages) measure(page, miss);
   FarMarks::detach(bench);
 
-  print("promotion, metadata hit", hit);
-  print("promotion, metadata miss", miss);
+  // Slowest pages first, and the densest page for comparison
+  std::vector<uint64_t> cycles;
+  for (auto& candidate : candidates) cycles.push_back(candidate.cycles);
+  uint64_t corpus_worst = *std::max_element(cycles.begin(), cycles.begin() + whole);
+  auto densest = *std::max_element(candidates.begin(), candidates.end(), [](const Candidate& a, const Candidate& b) {
+    return a.sequences < b.sequences;
+  });
+  std::stable_sort(candidates.begin(), candidates.end(),
+                   [](const Candidate& a, const Candidate& b) { return a.cycles > b.cycles; });
+  unsigned over = unsigned(std::count_if(cycles.begin(), cycles.end(), [](uint64_t value) {
+    return value > kFarLatencyTarget;
+  }));
+  tb_note("perf_far_latency_dense: %zu pages, metadata miss, AR to first beat of line 63 max %llu (%llu on the corpus "
+          "pages) median %llu, %u over %llu",
+          candidates.size(), (unsigned long long)candidates[0].cycles, (unsigned long long)corpus_worst,
+          (unsigned long long)median(cycles), over, (unsigned long long)kFarLatencyTarget);
+  tb_note("perf_far_latency_dense: the page with the most sequences, %s (%u in %zu bytes), took %llu",
+          densest.page->source.c_str(), densest.sequences, densest.length, (unsigned long long)densest.cycles);
+  for (unsigned i = 0; i < shown; i++) {
+    auto& candidate = candidates[i];
+    tb_note("perf_far_latency_dense: %llu cycles, %s, %u sequences in %zu bytes, planner estimate %u",
+            (unsigned long long)candidate.cycles, candidate.page->source.c_str(), candidate.sequences, candidate.length,
+            candidate.estimate);
+  }
+  std::string text;
+  for (unsigned i = 0; i < kStages; i++)
+    text += std::string(i ? ", " : "") + stage_names[i] + " " + std::to_string(candidates[0].stage[i]);
+  tb_note("perf_far_latency_dense: the slowest read: %s", text.c_str());
+
   auto counters = bench.read_counters();
-  tb_note("perf_far_latency_dense: SERVE %u PROMOTION %u", counters[MTC_CNT_SERVE], counters[MTC_CNT_PROMOTION]);
-  TB_CHECK(counters[MTC_CNT_SERVE] >= count, "the warm-up reads were not served (SERVE %u)", counters[MTC_CNT_SERVE]);
-  TB_CHECK(counters[MTC_CNT_PROMOTION] == 2 * count, "PROMOTION %u, expected %u", counters[MTC_CNT_PROMOTION],
-           2 * count);
-  TB_CHECK(miss.worst <= kFarLatencyTarget, "last line took %llu cycles with a metadata miss (page %llu)",
-           (unsigned long long)miss.worst, (unsigned long long)miss.worst_page);
-  TB_CHECK(hit.worst <= kFarLatencyTarget, "last line took %llu cycles with a metadata hit (page %llu)",
-           (unsigned long long)hit.worst, (unsigned long long)hit.worst_page);
+  TB_CHECK(counters[MTC_CNT_PROMOTION] == candidates.size(), "PROMOTION %u, expected %zu", counters[MTC_CNT_PROMOTION],
+           candidates.size());
   bench.audit();
+  TB_CHECK(candidates[0].cycles <= kFarLatencyTarget, "last line of %s took %llu cycles with a metadata miss",
+           candidates[0].page->source.c_str(), (unsigned long long)candidates[0].cycles);
 }
