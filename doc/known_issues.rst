@@ -15,16 +15,38 @@ Missed targets
 
    * - Item
      - Reason and best figure
-   * - Far-page latency on the densest pages
-     - With a metadata miss the last line of the densest ELF page of the
-       corpus returns its first beat 427 cycles after AR on this build
-       host, against 420 (``make test``, ``top_perf_far_latency_dense``,
-       marked known). Over the whole corpus the figure is 410 with a miss
-       and 342 with a hit (``top_perf_far_latency``). The decoder spends 289
-       cycles from the first far beat to line 63 of a page of 772
-       sequences, three sequences a cycle. Shortening the path to the fill
-       or a fourth sequence a cycle in the parser would be needed, and
-       neither was attempted.
+   * - Far-page latency
+     - With a metadata miss the last line of an ``LZ4_compress_default``
+       page returns its first beat up to 465 cycles after AR, against 420,
+       on this build host's page of ``libSvtAv1Enc`` 2.3.0 (byte 7,376,896, 766 sequences in
+       3,044 bytes), and 227 of the 1,506 pages read by
+       ``top_perf_far_latency_dense`` take more than 420 (``make test``,
+       marked known). No bound is shown for every page. The slowest legal
+       streams tried take 493 cycles (``top_worst_streams``), but the
+       parser's rate bounds only streams of four-byte matches (Architecture,
+       Decoder pipeline). The slowest pages are full of zero-literal
+       four-byte matches, which the parser pushes three a cycle, and a beat
+       that starts with the tail of one sequence and takes three such
+       matches carries fewer than 16 bytes. The test ranks pages by an
+       estimate of these two limits alone. The 465-cycle page spends 327
+       cycles from the first far beat to line 63, about 20 more than pages
+       with the same estimate (``libx265`` at 443 cycles, for example), so
+       a limit the estimate leaves out, such as its literal runs, also
+       stalls it. A fourth sequence a cycle in the parser and full beats
+       after short sequences would be needed, and neither was attempted.
+   * - Near-read rate
+     - Uniformly random one-line reads over 4,096 random warm NEAR pages of
+       a 65,536-page table deliver 0.438 lines per cycle at 60 cycles of
+       near latency, against 0.9 (``make test``, ``top_perf_near_random``,
+       marked known). The metadata cache of 4,096 entries in 4 ways
+       (Interface specification, Sizes) cannot hold such a set, because
+       some sets receive more than four of its pages. 19.8% of the reads
+       need a fill, where the set occupancy predicts 19.2% for any
+       replacement policy. A read that misses takes 150 cycles from AR to
+       its first beat against 74 on a hit, and the block holds AR for 6.3
+       cycles per fill (4,996 of the 9,142 cycles of the run). This takes
+       the rate from 0.928 on consecutive warm pages
+       (``top_perf_near_throughput``) down to 0.438.
    * - CI run time
      - A full ``.ci/run`` on a clean clone took 66 minutes (3,947 s, 168
        minutes of user CPU) on the 8-core machine while it also ran two
@@ -68,7 +90,7 @@ Missed targets
 Failing tests
 -------------
 
-The test below is marked known in ``dv/tests.list``. No proof of
+The tests below are marked known in ``dv/tests.list``. No proof of
 ``dv/formal/proofs.list`` is.
 
 .. list-table::
@@ -78,14 +100,13 @@ The test below is marked known in ``dv/tests.list``. No proof of
    * - Test
      - Reason
    * - ``top_perf_far_latency_dense``
-     - The last line of the densest ELF page of this build host's corpus
-       (772 sequences in 2,695 bytes) returns its first beat 427 cycles
-       after AR with a metadata miss, against 420. The design is the one
-       that measured 411 on an earlier host, whose densest page had 725
-       sequences, and the RTL from before the size parameters gives the same
-       427 here. The miss spends 67 cycles to the fill, 8 to the far AR, 61
-       to the first far beat, 289 from there to line 63 and 2 to R. See the
-       missed target below.
+     - The last line of its slowest page returns its first beat 465 cycles
+       after AR with a metadata miss, against 420. See the far-page latency
+       under missed targets.
+   * - ``top_perf_near_random``
+     - Random reads over a random set of 4,096 warm pages deliver 0.438
+       lines per cycle, against 0.9. See the near-read rate under missed
+       targets.
 
 Failing timing paths
 --------------------
@@ -219,7 +240,7 @@ Open weaknesses
        test``, ``top_perf_far_latency``). The slowest miss spends 67 cycles
        to the fill, 8 to the far AR, 61 to the first far beat, 272 from there
        to the frame write of line 63 and 2 to R, so the margin is 10 cycles.
-       The densest pages miss the target (see the missed targets above). The
+       Other pages miss the target (see the missed targets above). The
        corpus is read from the files of the build host, so these maxima move
        with its file set.
    * - Decoder worst case

@@ -451,15 +451,17 @@ Targets
    * - Target
      - Required
      - Measured by
-   * - random near reads, 60-cycle model, warm metadata
-     - at least 0.9 lines per cycle
-     - ``make test`` (top)
+   * - uniformly random near-tier reads, 60-cycle memory model
+     - at least 0.9 lines per cycle over 4,000 one-line reads of 4,096
+       random NEAR pages of a 65,536-page table, each entry warmed by one
+       read
+     - ``make test`` (``top_perf_near_random``)
    * - added latency on a metadata hit
      - at most 6 cycles
      - ``make test`` (top)
    * - last line of an ``LZ4_compress_default`` far page, first beat after AR
      - within 420 cycles at 60 cycles of far latency, with a metadata hit and a miss
-     - ``make test`` (top)
+     - ``make test`` (``top_perf_far_latency``, ``top_perf_far_latency_dense``)
    * - any stream, however malformed
      - ends within 1,200 cycles
      - ``make test`` (decomp, top)

@@ -127,9 +127,9 @@ the requirements.
 
 | Target | Required | Measured | By |
 |---|---|---|---|
-| Random near reads, 60-cycle model, 4,096 consecutive warm pages | at least 0.9 lines per cycle | 0.928 (0.446 on a random warm page set, 0.194 with cold metadata) | `make test` (`top_perf_near_throughput`) |
+| Uniformly random near-tier reads, 60-cycle memory model | at least 0.9 lines per cycle | 0.438 over 4,096 random warm pages of a 65,536-page table, with 19.8% of reads missing the metadata cache, so the target is missed (known issue). Consecutive warm pages give 0.928 | `make test` (`top_perf_near_random`, `top_perf_near_throughput`) |
 | Added latency on a metadata hit | at most 6 cycles | 6 (maximum and median over 256 reads) | `make test` (`top_perf_hit_latency`) |
-| Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata hit: max 342, median 340; metadata miss: max 410, median 408; the 16 densest ELF pages of this host's corpus (525 to 772 sequences): max 359 with a hit, 427 with a miss, so the target is missed on the densest page (known issue) | `make test` (`top_perf_far_latency`, `top_perf_far_latency_dense`) |
+| Last line of an `LZ4_compress_default` far page, first beat after AR, 60-cycle far and near latency | within 420 cycles | metadata miss: max 465, on a page of `libSvtAv1Enc` 2.3.0, and 227 of the 1,506 corpus and ranked ELF pages over 420, so the target is missed (known issue). The 96 corpus pages of `top_perf_far_latency` give max 342 with a hit and 410 with a miss | `make test` (`top_perf_far_latency_dense`, `top_perf_far_latency`) |
 | Any stream, however malformed | ends within 1,200 cycles | 426 cycles AR to last beat at the top level, 281 cycles after the last beat in the decoder bench; the worst legal streams end 356 cycles after their first beat in the decoder bench and return their last line 493 cycles after AR at the top level with a metadata miss | `make test` (`top_far_malformed`, `decomp_fuzz_subset`, `decomp_worst`, `top_worst_streams`) |
 | Compressed size over the corpus | at most 1.25 times `LZ4_compress_default` | 1.103 (ELF 1.118, Python 1.101) over 552 pages, alone and back to back | `make test` (`comp_ratio`) |
 | Compressor rate, every corpus page and corner page | 8 input bytes per cycle, 512 cycles plus a fixed depth of 56 | corpus alone: median 538, worst 556 cycles from first line to result; back to back: median 536, worst 554 from result to result; corner pages alone: worst 554 | `make test` (`comp_ratio`, `comp_synthetic_rate`) |
