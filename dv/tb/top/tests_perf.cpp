@@ -111,9 +111,11 @@ std::vector<uint8_t> lz4_block(const PageBytes& page) {
   return out;
 }
 
-// Every page of every ELF file under the corpus directories, the keep pages with the highest planner estimate
+// Of all pages of the ELF files under dirs, the keep pages with the highest planner estimate
 std::vector<Page> slowest_elf_pages(const std::vector<std::string>& dirs, size_t keep, size_t& scanned) {
   namespace fs = std::filesystem;
+  scanned = 0;
+  if (!keep) return {};
   std::set<std::string> files;
   for (const auto& dir : dirs) {
     std::error_code error;
@@ -132,7 +134,6 @@ std::vector<Page> slowest_elf_pages(const std::vector<std::string>& dirs, size_t
   std::vector<Entry> heap;
   std::set<std::array<uint8_t, 4096>> kept;
   std::vector<char> contents;
-  scanned = 0;
   for (const auto& path : files) {
     FILE* file = std::fopen(path.c_str(), "rb");
     if (!file) continue;
