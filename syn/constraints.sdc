@@ -72,6 +72,28 @@ set external_ports [dict create \
 set source_units {mtc_host mtc_meta mtc_alloc mtc_migrate}
 set reset_ports {rst_ni rst_early_ni}
 
+# Uneven splits. A path from an input port to an output port of a unit runs
+# on into the next unit, so we split the period along the whole chain from
+# the driving flop to the receiving flop. Each port here has the maximum
+# delay outside its unit, and the port across the boundary has the rest of
+# the period. Delays are from the synthesized units at the slow corner:
+#   requests to meta    meta's arbiter passes each request valid to all three readys in 190 ps
+#   host to meta        even, because host's request mux and meta's RAM address each need about 1,250 ps
+#   migrate to alloc    alloc passes the request valid and class to its ready in 320 ps
+#   comp to migrate     migrate passes the beat valid to its ready in 195 ps
+#   meta to host        meta's response leaves a flop, and host needs 1,430 ps to its near AR
+#   migrate to decomp   the start leaves migrate's queue in 450 ps, and decomp needs 1,200 ps
+set split_ports [dict create \
+  mtc_host {meta_req_o* 1250 meta_req_ready_i 1650 meta_rsp_i* 600} \
+  mtc_meta {host_req_i* 1250 mig_req_i* 500 ctrl_req_i* 700 host_req_ready_o 850
+            mig_req_ready_o 900 ctrl_req_ready_o 650 host_rsp_o* 1900} \
+  mtc_migrate {meta_req_o* 2000 meta_req_ready_i 1600 alloc_req_o* 1900 alloc_req_ready_i 1400
+               comp_beat_i* 900 comp_beat_ready_o 800 decomp_start_o* 1600} \
+  mtc_alloc {req_i* 600 req_ready_o 1100} \
+  mtc_ctrl {meta_req_o* 1800 meta_req_ready_i 1850} \
+  mtc_comp {beat_o* 1600 beat_ready_i 1700} \
+  mtc_decomp {start_i* 900}]
+
 set data_ports [delete_from_list [all_inputs] [get_ports clk_i]]
 set data_ports [concat $data_ports [all_outputs]]
 
@@ -89,6 +111,11 @@ if {$design == "mtc_top"} {
     budget [port_list {src_req_i* src_rsp_o*}] $arbiter_max $boundary_min
   } elseif {[lsearch -exact $source_units $design] >= 0} {
     budget [port_list {near_req_o* near_rsp_i*}] $source_max $boundary_min
+  }
+  if {[dict exists $split_ports $design]} {
+    dict for {pattern max} [dict get $split_ports $design] {
+      budget [port_list $pattern] $max $boundary_min
+    }
   }
 
   # In a unit the reset ports carry the synchronized reset, released on a
