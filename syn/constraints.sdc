@@ -78,7 +78,7 @@ set reset_ports {rst_ni rst_early_ni}
 # delay outside its unit, and the port across the boundary has the rest of
 # the period. Delays are from the synthesized units at the slow corner:
 #   requests to meta    meta's arbiter passes each request valid to all three readys in 190 ps
-#   host to meta        even, because host's request mux and meta's RAM address each need about 1,250 ps
+#   host to meta        even, as host's request mux and meta's RAM address need 1,250 ps each
 #   migrate to alloc    alloc passes the request valid and class to its ready in 320 ps
 #   comp to migrate     migrate passes the beat valid to its ready in 195 ps
 #   meta to host        meta's response leaves a flop, and host needs 1,430 ps to its near AR
