@@ -11,8 +11,9 @@ if {[info exists ::env(DESIGN_NAME)]} {
 
 # Budgets in ps
 #   external   a port of mtc_top, 40% of the period outside the block
-#   unit       a boundary between two units, split evenly, so the driver's
-#              output delay and the receiver's input delay add up to a period
+#   unit       a boundary between two units, split evenly unless it is one
+#              of the uneven splits below, so the driver's output delay and
+#              the receiver's input delay add up to a period
 #   arbiter    the arbiter's side of its boundary with a source unit. Its
 #              pass-through paths (source payloads to the near port, near
 #              readys and responses back to the sources) get what the near
