@@ -16,7 +16,6 @@ package mtc_meta_pkg;
   localparam int unsigned SetMshrLimit = 2;
   localparam int unsigned PlruW = CacheWays - 1;
   localparam int unsigned InitBursts = 8;
-  localparam int unsigned TableLineW = PageW - 2;
   localparam int unsigned FlagSetsPerWord = 8;
   localparam int unsigned FlagSlotW = $clog2(FlagSetsPerWord);
 

@@ -74,6 +74,7 @@ module mtc_meta_victim
     logic [BeatCountW-1:0] beats;
     meta_entry_t           entry;
     logic [1:0]            offset;
+    logic [3:0]            first_entries;
     logic [3:0]            last_entries;
   } wdesc_t;
 
@@ -162,28 +163,38 @@ module mtc_meta_victim
           beats: BeatCountW'(1),
           entry: send_entry,
           offset: send_addr[5:4],
+          first_entries: '0,
           last_entries: '0
       };
 
-  // Table initialization
+  // Table initialization. The table base is only 16-byte aligned, so the first
+  // and last lines can both be partial, and the line count depends on the base.
+  localparam int unsigned InitLeftW = PageCountW - 1;
+
   logic                            init_active_q;
-  logic [            TableLineW:0] init_left_q;
+  logic                            init_head_q;
+  logic [           InitLeftW-1:0] init_left_q;
   logic [           NearAddrW-1:0] init_addr_q;
   logic [$clog2(InitBursts+1)-1:0] init_flight_q;
   logic                            init_failed_q;
   logic [          BeatCountW-1:0] init_room;
   logic [          BeatCountW-1:0] init_beats;
   logic                            init_final;
-  logic [                     1:0] init_tail;
+  logic [                     1:0] init_first_slot;
+  logic [                     1:0] init_last_slot;
+  logic [            PageCountW:0] init_entry_span;
   logic                            init_block_full;
   logic                            init_b;
   logic                            init_b_error;
   logic [              BlockW-1:0] init_b_block;
 
+  assign init_first_slot = cfg_i.table_base[5:4];
+  assign init_last_slot = init_first_slot + cfg_i.page_count[1:0] - 2'd1;
+  assign init_entry_span = (PageCountW + 1)'(cfg_i.page_count) + (PageCountW + 1)'(init_first_slot);
+
   assign init_room = BeatCountW'(LinesPerPage) - BeatCountW'(init_addr_q[11:6]);
-  assign init_final = (init_left_q <= (TableLineW + 1)'(init_room));
+  assign init_final = (init_left_q <= InitLeftW'(init_room));
   assign init_beats = init_final ? BeatCountW'(init_left_q) : init_room;
-  assign init_tail = cfg_i.page_count[1:0];
   assign init_load  = init_active_q && (init_left_q != '0) && !send_valid && aw_free && !wq_full
       && (32'(init_flight_q) < InitBursts) && !init_block_full;
 
@@ -192,7 +203,8 @@ module mtc_meta_victim
           beats: init_beats,
           entry: '0,
           offset: '0,
-          last_entries: (init_final && init_tail != '0) ? 4'((1 << init_tail) - 1) : 4'hf
+          first_entries: init_head_q ? 4'hf << init_first_slot : 4'hf,
+          last_entries: init_final ? 4'hf >> (2'd3 - init_last_slot) : 4'hf
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,6 +254,7 @@ module mtc_meta_victim
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_active_q <= 1'b0;
+      init_head_q   <= 1'b0;
       init_left_q   <= '0;
       init_addr_q   <= '0;
       init_flight_q <= '0;
@@ -249,12 +262,14 @@ module mtc_meta_victim
     end else begin
       if (init_start_i) begin
         init_active_q <= 1'b1;
-        init_left_q   <= (TableLineW + 1)'((32'(cfg_i.page_count) + 3) >> 2);
-        init_addr_q   <= {cfg_i.table_base[NearAddrW-1:6], 6'd0};
+        init_head_q <= 1'b1;
+        init_left_q   <= (cfg_i.page_count == '0) ? '0 : InitLeftW'((init_entry_span + (PageCountW + 1)'(3)) >> 2);
+        init_addr_q <= {cfg_i.table_base[NearAddrW-1:6], 6'd0};
         init_failed_q <= 1'b0;
       end else begin
         if (init_load) begin
-          init_left_q <= init_left_q - (TableLineW + 1)'(init_beats);
+          init_head_q <= 1'b0;
+          init_left_q <= init_left_q - InitLeftW'(init_beats);
           init_addr_q <= init_addr_q + NearAddrW'({init_beats, 6'd0});
         end
         if (init_active_q && init_left_q == '0 && init_flight_q == '0) begin
@@ -316,7 +331,10 @@ module mtc_meta_victim
     w_o.last = w_last;
     if (wq_head.init) begin
       for (int entry = 0; entry < 4; entry++) begin
-        if (!w_last || wq_head.last_entries[entry]) w_o.strb[entry*EntryBytes+:EntryBytes] = '1;
+        if ((w_beat_q != '0 || wq_head.first_entries[entry])
+            && (!w_last || wq_head.last_entries[entry])) begin
+          w_o.strb[entry*EntryBytes+:EntryBytes] = '1;
+        end
       end
     end else begin
       w_o.data[{wq_head.offset, 7'd0}+:EntryW]     = wq_head.entry;
