@@ -116,9 +116,11 @@ TOP_TEST(meta_wb_failed_runs) {
   for (uint64_t block : order) fail_block(block);
 
   // Every healthy block reads and writes as before, and every failed block answers with an error
+  bool joined = false;
+  auto gone = [&](uint64_t block) { return failed.count(block) || (joined && lost.count(block)); };
   auto check_pages = [&](const char* when) {
     for (uint64_t block = 0; block < blocks; block++) {
-      if (failed.count(block) || lost.count(block)) {
+      if (gone(block)) {
         bench.model.page(healthy_page(block)).may_error = true;
         bench.model.page(healthy_page(block)).quarantined_since = bench.cycle;
       }
@@ -127,7 +129,7 @@ TOP_TEST(meta_wb_failed_runs) {
     bench.run(4);
     for (uint64_t block = 0; block < blocks; block++) {
       bench.host.push(line_read(3, healthy_page(block), 0, 64));
-      if (!failed.count(block) && !lost.count(block)) bench.host.push(line_write(bench.rng, 4, healthy_page(block), 5, 1));
+      if (!gone(block)) bench.host.push(line_write(bench.rng, 4, healthy_page(block), 5, 1));
     }
     for (uint64_t block : failed) bench.host.push(line_read(5, failing_page(block), 0, 1));
     bench.drain();
@@ -138,6 +140,7 @@ TOP_TEST(meta_wb_failed_runs) {
   // A ninth region joins run [27], its nearest
   fail_block(ninth);
   failed.insert(ninth);
+  joined = true;
   for (uint64_t block : lost)
     for (uint64_t page = block * 256; page < block * 256 + 256; page++) bench.model.page(page).may_error = true;
   check_pages("after the ninth region");
