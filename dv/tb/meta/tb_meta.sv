@@ -1297,6 +1297,138 @@ module tb_meta;
 
   // Reset in mid-traffic: dirty entries and writes in flight are lost, and the
   // unit then works from whatever the table holds
+  // ---------------------------------------------------------------------------
+  // Failed block list on its own, against runs kept by the bench
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RangeBlockW = mtc_meta_pkg::BlockW;
+  localparam int unsigned RangeSlots = mtc_meta_pkg::FailedRanges;
+  localparam int unsigned RangeWindow = 96;
+
+  logic                   ranges_clear = 1'b0;
+  logic                   ranges_insert = 1'b0;
+  logic [RangeBlockW-1:0] ranges_block = '0;
+  logic [RangeBlockW-1:0] ranges_probe = '0;
+  logic                   ranges_lookup_hit;
+  logic                   ranges_fill_hit;
+  logic                   ranges_write_hit;
+  logic                   ranges_new;
+
+  mtc_meta_ranges u_ranges (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .clear_i       (ranges_clear),
+    .lookup_block_i(ranges_probe),
+    .lookup_hit_o  (ranges_lookup_hit),
+    .fill_block_i  (ranges_probe),
+    .fill_hit_o    (ranges_fill_hit),
+    .write_block_i (ranges_probe),
+    .write_hit_o   (ranges_write_hit),
+    .insert_i      (ranges_insert),
+    .insert_block_i(ranges_block),
+    .insert_new_o  (ranges_new)
+  );
+
+  longint unsigned run_first[$];
+  longint unsigned run_last[$];
+
+  function automatic bit run_covers(input longint unsigned block);
+    foreach (run_first[run]) begin
+      if (block >= run_first[run] && block <= run_last[run]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The rule: a block next to a run extends it, a free slot takes a block that
+  // touches nothing, and with every slot in use the block joins the run with the
+  // smallest gap (the run below the block on a tie)
+  function automatic void run_insert(input longint unsigned block);
+    int              pick = -1;
+    longint unsigned best = 0;
+    longint unsigned gap;
+    if (run_covers(block)) return;
+    foreach (run_first[run]) begin
+      if (block == run_last[run] + 1) pick = run;
+    end
+    if (pick < 0) begin
+      foreach (run_first[run]) begin
+        if (block + 1 == run_first[run]) pick = run;
+      end
+    end
+    if (pick < 0 && run_first.size() < RangeSlots) begin
+      run_first.push_back(block);
+      run_last.push_back(block);
+      return;
+    end
+    if (pick < 0) begin
+      foreach (run_first[run]) begin
+        gap = (block < run_first[run]) ? run_first[run] - block : block - run_last[run];
+        if (pick < 0 || gap < best || (gap == best && block > run_last[run])) begin
+          pick = run;
+          best = gap;
+        end
+      end
+    end
+    if (block < run_first[pick]) run_first[pick] = block;
+    else run_last[pick] = block;
+  endfunction
+
+  task automatic ranges_compare(input longint unsigned base, input string when);
+    for (longint unsigned offset = 0; offset < RangeWindow; offset++) begin
+      ranges_probe = RangeBlockW'(base + offset);
+      #1;
+      expect_true(ranges_lookup_hit == run_covers(base + offset),
+                  $sformatf("%s: block %0d covered %0b, the runs say %0b", when, base + offset,
+                            ranges_lookup_hit, run_covers(base + offset)));
+      expect_true(ranges_fill_hit == ranges_lookup_hit && ranges_write_hit == ranges_lookup_hit,
+                  $sformatf("%s: block %0d answers differently on the three ports", when, base + offset));
+    end
+  endtask
+
+  task automatic test_ranges();
+    longint unsigned base;
+    longint unsigned block;
+    int              merges = 0;
+    int              inserts = 0;
+    for (int trial = 0; trial < 300; trial++) begin
+      // Windows at both ends of the block index and one in the middle
+      unique case (trial % 3)
+        0: base = 0;
+        1: base = (longint'(1) << RangeBlockW) - RangeWindow;
+        default: base = longint'($urandom_range(0, 32'hffff)) << 8;
+      endcase
+      ranges_clear = 1'b1;
+      tick();
+      ranges_clear = 1'b0;
+      run_first.delete();
+      run_last.delete();
+
+      repeat ($urandom_range(4, 40)) begin
+        // Clustered blocks make runs that touch, grow both ways and fill every slot
+        block = base + 4 + $urandom_range(0, 7) * 11 + $urandom_range(0, 3);
+        if ($urandom_range(0, 3) == 0) block = base + $urandom_range(0, RangeWindow - 1);
+        ranges_insert = 1'b1;
+        ranges_block  = RangeBlockW'(block);
+        #1;
+        expect_true(ranges_new == !run_covers(block),
+                    $sformatf("trial %0d: block %0d new %0b, the runs say %0b", trial, block,
+                              ranges_new, !run_covers(block)));
+        if (!run_covers(block) && run_first.size() == RangeSlots) merges++;
+        run_insert(block);
+        inserts++;
+        tick();
+        ranges_insert = 1'b0;
+        if ($urandom_range(0, 3) == 0) begin
+          ranges_compare(base, $sformatf("trial %0d", trial));
+          tick();
+        end
+      end
+      ranges_compare(base, $sformatf("trial %0d end", trial));
+      tick();
+    end
+    $display("tb_meta ranges: %0d inserts, %0d of them with every slot in use", inserts, merges);
+    expect_true(merges > 100, "too few inserts met a full list");
+  endtask
+
   task automatic test_reset();
     meta_rsp_t rsp;
     int page;
@@ -1526,6 +1658,7 @@ module tb_meta;
       "victim":  test_victim();
       "init":    test_init();
       "reset":   test_reset();
+      "ranges":  test_ranges();
       "random":  test_random(cycles, 8 * CacheSets);
       default:   fail("unknown test");
     endcase
