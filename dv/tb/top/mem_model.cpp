@@ -197,6 +197,7 @@ void MemModel::drive() {
   }
   if (w_fire_) {
     TB_CHECK(!writes_waiting_data_.empty(), "%s W: beat without an AW", name_.c_str());
+    if (aw_fire_ && writes_waiting_data_.size() == 1) stats.w_with_aw++;
     auto txn = writes_waiting_data_.front();
     txn->data.push_back(s_wdata_);
     txn->strobe.push_back(s_wstrb_);
@@ -226,8 +227,13 @@ void MemModel::drive() {
 
   // Ready signals
   *port_.arready = rng_.chance(config.ready_percent);
-  *port_.awready = rng_.chance(config.ready_percent) && !hold_aw;
-  *port_.wready = rng_.chance(config.ready_percent) && !writes_waiting_data_.empty();
+  if (config.write_ready_always) {
+    *port_.awready = !hold_aw;
+    *port_.wready = 1;
+  } else {
+    *port_.awready = rng_.chance(config.ready_percent) && !hold_aw;
+    *port_.wready = rng_.chance(config.ready_percent) && !writes_waiting_data_.empty();
+  }
 
   // Read data: keep a beat that was not taken, otherwise pick a burst
   if (!(*port_.rvalid && !r_fire_)) {

@@ -24,6 +24,7 @@ struct MemConfig {
   unsigned latency_max = 100;
   unsigned ready_percent = 90;  // AR, AW and W ready
   unsigned interleave_percent = 0;  // chance to switch read bursts between beats
+  bool write_ready_always = false;  // AWREADY and WREADY held high, so a W beat can be taken with its AW
 };
 
 // One injected fault. Matches every beat whose line address lies in
@@ -43,6 +44,7 @@ struct MemFault {
 
 struct MemStats {
   uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0;
+  uint64_t w_with_aw = 0;  // W beats taken in the cycle of their own AW, with no earlier write open
 };
 
 class MemModel {
