@@ -75,7 +75,18 @@ void timed_out_write(Bench& bench, bool far_page, Stall stall, const char* name)
       if (!txn->done) return false;
     return true;
   };
-  while ((!write->done || !others_done()) && bench.cycle - pushed < bound) bench.run(10);
+
+  // With slow frame writes the job lasts long enough for a second write to the page to wait on it as well
+  const bool second_wanted = stall == Stall::kSlowFrameWrites;
+  HostTxnPtr second;
+  auto writes_done = [&] { return write->done && (!second_wanted || (second && second->done)); };
+  while ((!writes_done() || !others_done()) && bench.cycle - pushed < bound) {
+    if (second_wanted && !second && bench.cycle - pushed >= 200) {
+      second = line_write(bench.rng, 5, kTarget, 40, 1);
+      bench.host.push(second);
+    }
+    bench.run(10);
+  }
   const uint32_t timeouts_at_bound = read_counter(bench, MTC_CNT_JOB_TIMEOUT);
   TB_CHECK(others_done(), "%s: NEAR page traffic still open %llu cycles after it was issued", name,
            (unsigned long long)bound);
@@ -84,6 +95,12 @@ void timed_out_write(Bench& bench, bool far_page, Stall stall, const char* name)
            name, far_page ? "FAR" : "ZERO", (unsigned long long)bound, timeout, timeouts_at_bound);
   TB_CHECK(write->bresp == kSlverr, "%s: the write whose job passed its watchdog answered %u, expected SLVERR", name,
            write->bresp);
+  if (second_wanted) {
+    TB_CHECK(second && second->done, "%s: the second write to the page has no B %llu cycles after the first was "
+             "issued", name, (unsigned long long)bound);
+    TB_CHECK(second->bresp == kSlverr, "%s: the second write waiting on the failed job answered %u, expected SLVERR",
+             name, second->bresp);
+  }
 
   // Nothing repeats once the write has its answer, with the stall still in place
   bench.run(bound);
