@@ -35,7 +35,7 @@ TOP_TEST(failed_promotion_no_replay) {
   layout.page_count = 4096;
   layout.frame_count = 512;
   const unsigned trials = unsigned(bench.args.num("trials", 48));
-  TB_CHECK(trials <= 200, "at most 200 trials");
+  TB_CHECK(trials <= 100, "at most 100 trials fit the frames");
   bench.clear_table();
 
   // Three NEAR pages in the set of every victim, and a pool in other sets
