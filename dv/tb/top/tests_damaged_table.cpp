@@ -1,5 +1,6 @@
 // Table regions that can be neither read nor written, and the pages outside them
 #include <algorithm>
+#include <set>
 
 #include "mtc_regs.h"
 #include "races.h"
@@ -14,6 +15,8 @@ struct DamagedTable {
   Bench& bench;
   std::vector<std::pair<uint64_t, uint64_t>> regions;  // table blocks, first and one past the last
   std::vector<uint64_t> healthy, damaged;
+  std::set<uint64_t> merged_blocks;  // healthy blocks a merge of runs may take
+  std::vector<uint64_t> lost;  // pages of those blocks, which may answer SLVERR
   std::map<uint64_t, unsigned> wb_reports_by_block;
   unsigned fill_reports = 0;
 
@@ -67,7 +70,8 @@ struct DamagedTable {
                    (entry.code == MTC_ERR_META_FILL_SLVERR || entry.code == MTC_ERR_META_WB_SLVERR),
                "log entry with code %u source %u for page %#llx", entry.code, entry.source,
                (unsigned long long)entry.page);
-      TB_CHECK(in_region(entry.page), "code %u logged for page %#llx, whose table block %llu is healthy", entry.code,
+      TB_CHECK(in_region(entry.page) || merged_blocks.count(block_of(entry.page)),
+               "code %u logged for page %#llx, whose table block %llu is healthy", entry.code,
                (unsigned long long)entry.page, (unsigned long long)block_of(entry.page));
       if (entry.code == MTC_ERR_META_WB_SLVERR)
         wb_reports_by_block[block_of(entry.page)]++;
@@ -81,6 +85,7 @@ struct DamagedTable {
     read_each(healthy, 64);
     read_each(damaged, 1);
     read_each(healthy, 64);
+    read_each(lost, 64);
     pop_log();
     std::string blocks;
     for (auto& [block, reports] : wb_reports_by_block) blocks += " " + std::to_string(block);
@@ -149,11 +154,12 @@ TOP_TEST(damaged_table_region_boundary) {
   wide_region(bench, table_base, "damaged_table_region_boundary");
 }
 
-// Eight damaged regions of one to three table blocks with healthy blocks between them. Every page written
-// or preloaded in a healthy block beforehand must keep its data once all eight are given up. The blocks of
-// a region fail in address order, one flush each, so each region stays one run, and the regions fail in
-// random order.
-TOP_TEST(damaged_table_eight_regions) {
+// Damaged regions of one to three table blocks with healthy blocks between them, two preloaded and two
+// written pages in every healthy block. The blocks of a region fail in address order, one flush each, so
+// each region stays one run, and the regions fail in random order. With a ninth region, one healthy block
+// lies between it and the nearest region and two between it and the next one. It fails last, joins the
+// nearest run and may take the block between, while every other page keeps its data.
+static void separate_regions(Bench& bench, bool ninth, const char* name) {
   Layout& layout = bench.model.layout;
   layout.page_count = 8192;
   layout.table_base = 0x40000 + kBlockBytes * bench.rng.below(64);
@@ -161,46 +167,66 @@ TOP_TEST(damaged_table_eight_regions) {
   const uint64_t blocks = layout.page_count / kEntriesPerBlock;
   bench.clear_table();
   DamagedTable table(bench);
+  uint64_t ninth_block = 0;
+  const unsigned count = ninth ? 8 : unsigned(bench.args.num("regions", 8));
+  TB_CHECK(count >= 1 && count <= 8, "one to eight regions");
   for (;;) {
     table.regions.clear();
+    unsigned wide_gap = ninth ? bench.rng.below(7) : 8;
     uint64_t next = bench.rng.below(2);
-    for (unsigned r = 0; r < 8; r++) {
-      uint64_t length = bench.rng.range(1, 3);
+    for (unsigned r = 0; r < count; r++) {
+      uint64_t length = bench.rng.range(1, ninth ? 2 : 3);
       table.regions.push_back({next, next + length});
-      next += length + bench.rng.range(1, 2);
+      next += length;
+      if (r == wide_gap) {
+        ninth_block = next + 1;
+        next += 4;
+      } else {
+        next += bench.rng.range(1, 2);
+      }
     }
     if (table.regions.back().second <= blocks) break;
   }
   std::string text;
   for (auto& [first, end] : table.regions) text += " " + std::to_string(first) + "-" + std::to_string(end - 1);
-  tb_note("damaged_table_eight_regions: table base %#llx, damaged blocks%s", (unsigned long long)layout.table_base,
-          text.c_str());
+  if (ninth) {
+    text += ", then " + std::to_string(ninth_block);
+    table.merged_blocks.insert(ninth_block - 1);
+  }
+  tb_note("%s: table base %#llx, damaged blocks%s", name, (unsigned long long)layout.table_base, text.c_str());
 
-  // Two preloaded and two written pages in every healthy block
   std::vector<uint64_t> written;
   for (uint64_t block = 0; block < blocks; block++) {
-    if (table.in_region(block * kEntriesPerBlock)) continue;
+    if (table.in_region(block * kEntriesPerBlock) || (ninth && block == ninth_block)) continue;
     std::vector<uint64_t> offsets;
     while (offsets.size() < 4) {
       uint64_t offset = bench.rng.below(unsigned(kEntriesPerBlock));
       if (std::find(offsets.begin(), offsets.end(), offset) == offsets.end()) offsets.push_back(offset);
     }
-    for (unsigned i = 0; i < 2; i++) {
-      bench.preload_near(block * kEntriesPerBlock + offsets[i], random_page(bench.rng));
-      table.healthy.push_back(block * kEntriesPerBlock + offsets[i]);
+    for (unsigned i = 0; i < 2; i++) bench.preload_near(block * kEntriesPerBlock + offsets[i], random_page(bench.rng));
+    for (unsigned i = 0; i < 4; i++) {
+      uint64_t page = block * kEntriesPerBlock + offsets[i];
+      if (i >= 2) written.push_back(page);
+      if (table.merged_blocks.count(block)) {
+        bench.model.page(page).may_error = true;
+        table.lost.push_back(page);
+      } else {
+        table.healthy.push_back(page);
+      }
     }
-    for (unsigned i = 2; i < 4; i++) written.push_back(block * kEntriesPerBlock + offsets[i]);
   }
+  if (ninth) table.regions.push_back({ninth_block, ninth_block + 1});
   table.add_faults();
   bench.start();
   table.write_each(written);
-  table.healthy.insert(table.healthy.end(), written.begin(), written.end());
   table.read_each(table.healthy, 1);
+  table.read_each(table.lost, 1);
 
   // One failed fill and one flush per damaged block
-  std::vector<size_t> order(table.regions.size());
+  std::vector<size_t> order(count);
   for (size_t i = 0; i < order.size(); i++) order[i] = i;
   for (size_t i = order.size() - 1; i > 0; i--) std::swap(order[i], order[bench.rng.below(unsigned(i + 1))]);
+  if (ninth) order.push_back(count);
   for (size_t index : order) {
     auto [first, end] = table.regions[index];
     for (uint64_t block = first; block < end; block++) {
@@ -212,9 +238,13 @@ TOP_TEST(damaged_table_eight_regions) {
   }
   bench.run(2000);
   table.pop_log();
-  table.check_pages("damaged_table_eight_regions");
+  table.check_pages(name);
   uint64_t damaged_blocks = 0;
   for (auto& [first, end] : table.regions) damaged_blocks += end - first;
   check_blocks_given_up(table, damaged_blocks);
-  print_stats(bench, "damaged_table_eight_regions");
+  print_stats(bench, name);
 }
+
+TOP_TEST(damaged_table_eight_regions) { separate_regions(bench, false, "damaged_table_eight_regions"); }
+
+TOP_TEST(damaged_table_ninth_region) { separate_regions(bench, true, "damaged_table_ninth_region"); }
