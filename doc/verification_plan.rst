@@ -174,6 +174,15 @@ it. The page must stay FAR, the write must answer SLVERR, each failure must
 give one ``ErrNearSlverr`` and one ``ErrRetired`` report, and the read may
 return data or poison.
 
+``failed_promotion_no_replay`` runs 48 such promotions, three under a write
+for each one under a read, with ``RETRY_BACKSTOP`` 1 to 3 and the first,
+second or third frame write failing, while one-line requests to NEAR pages
+of the same and other cache sets keep the metadata unit busy. A lookup that the write sent before the unlock can then be
+answered after it. Nothing may start a second job for the page, so each
+trial must see one stream read, no frame write after the host's answer and
+one ``ErrNearSlverr`` report, and after the last trial every page must be
+FAR with its old stream and ``PROMOTION`` must read 0.
+
 Mixed corruption
 ----------------
 
@@ -407,6 +416,10 @@ models.
      - the read returns the write's data
    * - a table region whose write-backs always fail
      - its pages read QUARANTINED, other pages of the same sets keep working
+   * - near SLVERR on every table access of the upper half of an 8,192-page table, at a base whose block index ends in 0xE1 and at a random base across a 4 GiB boundary, until all 16 blocks of that half are given up
+     - the damaged pages answer SLVERR and every page of the lower half keeps its data
+   * - eight damaged table regions of one to three blocks, given up a block at a time, then a ninth one block away from its nearest region
+     - every page of the healthy blocks keeps its data, except that the ninth region may take the block between it and its nearest region
    * - a write-back that fails while a newer copy of the same entry is evicted
      - the table ends with the newer copy
    * - flush, allocator save, reset, allocator restore, with live NEAR and FAR pages
@@ -415,6 +428,8 @@ models.
      - the ``SAVE`` is refused with status 1, and after the jobs end, a ``FLUSH`` and a retried ``SAVE`` every page reads back with ``FREE_FRAMES`` and the rings matching the table
    * - a full near tier, host reads of many FAR pages and a write to a FAR page
      - reads are served, the write completes once demotion frees a frame
+   * - sixteen frames held by NEAR pages, 24 one-line reads of 48 FAR pages kept outstanding while the sweep demotes, then a one-line write to another FAR page
+     - the write answers OKAY with no ``ErrCapacity``, and every read returns its data
    * - eight reads of one NEAR, FAR or ZERO page waiting on a fill that brings a double-bit entry error
      - every beat poisoned, the write answers SLVERR, no far read, one log entry with its syndrome and one count per page
    * - far pages stored as nothing but minimum sequences, at offsets 1 to 15 and at offset 1 throughout, read with a metadata miss at 60 cycles of near and far latency

@@ -80,7 +80,8 @@ struct DamagedTable {
     }
   }
 
-  // Every healthy page whole, then the damaged ones, then the healthy ones again from the table
+  // Every healthy page whole, then the damaged ones, and the healthy ones again once those reads have pushed
+  // some of their entries out
   void check_pages(const char* name) {
     read_each(healthy, 64);
     read_each(damaged, 1);
