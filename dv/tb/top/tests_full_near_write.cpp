@@ -37,6 +37,10 @@ TOP_TEST(full_near_write_far) {
   bench.enable(true, true);
   full_speed_host(bench);
 
+  // Far writes belong to demotions only, so they show when frames were being freed
+  std::vector<uint64_t> stream_writes;
+  bench.far.on_aw = [&](uint8_t, uint64_t, unsigned) { stream_writes.push_back(bench.cycle); };
+
   std::vector<HostTxnPtr> reads;
   unsigned open = 0;
   auto keep_reading = [&] {
@@ -66,6 +70,11 @@ TOP_TEST(full_near_write_far) {
   bench.drain(200000);
 
   uint64_t waited = write->done_cycle - write->accept_cycle;
+  std::string text;
+  for (uint64_t cycle : stream_writes)
+    text += " " + std::to_string((long long)cycle - (long long)write->accept_cycle);
+  tb_note("full_near_write_far: far write bursts at these cycles from the write's acceptance:%s",
+          text.empty() ? " none" : text.c_str());
   auto counters = bench.read_counters();
   tb_note("full_near_write_far: write answered %s %llu cycles after it was accepted (WRITE_WAIT_TIMEOUT %u); "
           "since then PROMOTION %u DEMOTION %u; in all SERVE %u CAPACITY %u, %zu reads",
