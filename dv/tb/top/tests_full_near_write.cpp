@@ -42,9 +42,10 @@ TOP_TEST(full_near_write_far) {
   bench.far.on_aw = [&](uint8_t, uint64_t, unsigned) { stream_writes.push_back(bench.cycle); };
 
   std::vector<HostTxnPtr> reads;
+  const unsigned outstanding = unsigned(bench.args.num("reads", 24));
   unsigned open = 0;
   auto keep_reading = [&] {
-    while (open < 24) {
+    while (open < outstanding) {
       auto txn = line_read(uint8_t(bench.rng.below(64)), far_pages[bench.rng.below(48)], bench.rng.below(64), 1);
       txn->on_done = [&open](HostTxn&) { open--; };
       bench.host.push(txn);
