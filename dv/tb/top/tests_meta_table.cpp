@@ -3,7 +3,7 @@
 
 // INIT with the table base at every 16-byte slot of a line, for tables of one line up to several, and across a
 // 4 KiB boundary. Exactly the entries of pages 0 to PAGE_COUNT - 1 must be zeroed and every byte around them kept.
-TOP_TEST(init_table_offsets) {
+TOP_TEST(init_table_sweep) {
   Layout& l = bench.model.layout;
   l.page_count = 64;
   l.frame_count = 64;
@@ -41,7 +41,7 @@ TOP_TEST(init_table_offsets) {
           }
         }
         if (wrong) {
-          tb_note("init_table_offsets: base %#llx, %llu pages: %u bytes wrong, first at %#llx", (unsigned long long)base,
+          tb_note("init_table_sweep: base %#llx, %llu pages: %u bytes wrong, first at %#llx", (unsigned long long)base,
                   (unsigned long long)count, wrong, (unsigned long long)first_wrong);
           bad_runs++;
         }
@@ -50,7 +50,7 @@ TOP_TEST(init_table_offsets) {
     }
   }
   TB_CHECK(bad_runs == 0, "%u of %u INIT runs wrote outside their table or missed entries", bad_runs, runs);
-  tb_note("init_table_offsets: %u INIT runs, each zeroed exactly its own entries", runs);
+  tb_note("init_table_sweep: %u INIT runs, each zeroed exactly its own entries", runs);
 }
 
 // Write-backs fail for good in eight separate regions of the table, one block at a time. Each region must stay
