@@ -277,13 +277,6 @@ Open weaknesses
        reports once the arbiter and lookup fixes of rows R7-1 and R7-2
        moved its timing. The deeper queues have not been through
        ``make synth``.
-   * - Late lookup answer after a job
-     - A read that has heard its demand job start takes that job at its next
-       lookup answer, whatever the answer says (row R7-2). If a re-issued
-       lookup were answered only after the whole job had ended and left the
-       page FAR, it would start a second job for the same tracker. That
-       needs an answer later than a whole far job, and no test reaches it.
-       No test exercises the kept failed-promotion flag of a write either.
    * - Host write buffer area
      - The write buffer (64 lines of data and strobes, 36,864 bits) sits
        on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,

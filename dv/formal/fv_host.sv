@@ -40,6 +40,7 @@ module fv_host
   logic         b_valid;
   host_b_t      b;
   meta_req_t    meta_req;
+  logic         meta_stale;
   logic         drain_busy;
   near_req_t    near_req;
   err_report_t  err;
@@ -76,6 +77,7 @@ module fv_host
     .meta_req_ready_i(meta_req_ready_i),
     .meta_rsp_i      (meta_rsp_i),
     .meta_wake_i     (meta_wake_i),
+    .meta_stale_o    (meta_stale),
     .fwd_i           (fwd),
     .drain_query_i   (drain_query_i),
     .drain_busy_o    (drain_busy),
@@ -135,20 +137,34 @@ module fv_host
   end
 
   // Metadata unit: one answer for every lookup, two cycles after it, with
-  // its own tag and operation, and nothing else
+  // its own tag and operation, and nothing else. A lookup is answered Aborted
+  // when the host port flags it in its stage 1 cycle, or when the wake-up of
+  // that cycle is the failed promotion of its page. The stage 1 cycle of a
+  // lookup wakes nobody in the next one.
   logic [1:0]                meta_sent_q;
   logic [1:0][MetaTagW-1:0]  meta_tag_q;
   meta_op_e [1:0]            meta_op_q;
+  logic [PageW-1:0]          meta_page_q;
+  logic                      meta_drop;
+  logic                      meta_drop_q;
+
+  assign meta_drop = meta_sent_q[0] && (meta_stale
+      || (meta_op_q[0] == MetaLookupWrite && meta_wake_i.unlock_valid
+          && meta_wake_i.unlock_fail_writes && meta_wake_i.unlock_page == meta_page_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_sent_q <= '0;
       meta_tag_q  <= '0;
       meta_op_q   <= '{default: MetaLookupRead};
+      meta_page_q <= '0;
+      meta_drop_q <= 1'b0;
     end else begin
       meta_sent_q <= {meta_sent_q[0], meta_req.valid && meta_req_ready_i};
       meta_tag_q  <= {meta_tag_q[0], meta_req.tag};
       meta_op_q   <= {meta_op_q[0], meta_req.op};
+      meta_page_q <= meta_req.page;
+      meta_drop_q <= meta_drop;
     end
   end
 
@@ -156,8 +172,24 @@ module fv_host
     assume (meta_rsp_i.valid == meta_sent_q[1]);
     assume (meta_rsp_i.tag == meta_tag_q[1]);
     assume (meta_rsp_i.op == meta_op_q[1]);
-    assume (meta_rsp_i.status inside {MetaStatOk, MetaStatRetry, MetaStatFailed});
+    assume (meta_rsp_i.status inside {MetaStatOk, MetaStatRetry, MetaStatFailed, MetaStatAborted});
+    if (meta_rsp_i.valid) assume ((meta_rsp_i.status == MetaStatAborted) == meta_drop_q);
+    if (meta_sent_q[1]) assume (!meta_wake_i.unlock_valid);
     assume (!meta_wake_i.fill_job_valid);
+  end
+
+  // The host port flags only the lookup handshaken in the cycle before
+  always_comb if (rst_ni && meta_stale) assert (meta_sent_q[0]);
+
+  // A write answered Aborted answers SLVERR from its failed promotion, and a
+  // write that answers from it was answered Aborted
+  for (genvar i = 0; i < WriteTrackers; i++) begin : g_write_stale
+    always_comb begin
+      if (rst_ni && u_host.u_write.g_lookup[i].u_lookup.rsp_valid_i) begin
+        assert ((meta_rsp_i.status == MetaStatAborted)
+                == u_host.u_write.g_lookup[i].u_lookup.answer_failed);
+      end
+    end
   end
 
   // Near memory: R beats only for a read tracker waiting for near data, B

@@ -13,6 +13,7 @@ module fv_meta_answers
   input logic                                         rst_ni,
   input mtc_cfg_t                                     cfg_i,
   input meta_req_t                                    host_req_i,
+  input logic                                         host_stale_i,
   input meta_req_t                                    mig_req_i,
   input meta_req_t                                    ctrl_req_i,
   input logic [Jobs-1:0]                              job_slot_free_i,
@@ -63,6 +64,7 @@ module fv_meta_answers
     .host_req_i            (host_req_i),
     .host_req_ready_o      (host_req_ready),
     .host_rsp_o            (host_rsp),
+    .host_stale_i          (host_stale_i),
     .mig_req_i             (mig_req_i),
     .mig_req_ready_o       (mig_req_ready),
     .mig_rsp_o             (mig_rsp),
@@ -148,11 +150,23 @@ module fv_meta_answers
     end
   end
 
-  // Properties
+  // The host port flags only its own lookup in stage 1
+  always_comb begin
+    if (host_stale_i) begin
+      assume (u_pipe.s1_q.valid && u_pipe.s1_q.kind == PipeRequest && u_pipe.s1_q.port == PortHost);
+    end
+  end
+
+  // Properties. A stale host lookup takes no lock, starts no job or fill and
+  // writes neither the flags nor the table.
   always_comb begin
     if (rst_ni) begin
       if (host_rsp.valid) assert (host_rsp.status != MetaStatFailed);
       if (mig_rsp.valid && mig_rsp.status == MetaStatRetry) assert (mig_rsp.reason != RetryLocked);
+      if (u_pipe.host_stale) begin
+        assert (!u_pipe.lock_take && !u_pipe.lock_abort && !u_pipe.job_start_d.valid);
+        assert (!u_pipe.mshr_alloc_o && !u_pipe.flags_write && !u_pipe.ram_write);
+      end
     end
   end
 endmodule

@@ -41,6 +41,7 @@ module mtc_host
     input  logic       meta_req_ready_i,
     input  meta_rsp_t  meta_rsp_i,
     input  meta_wake_t meta_wake_i,
+    output logic       meta_stale_o,
 
     // lines forwarded by demand jobs
     input fwd_line_t fwd_i,
@@ -138,6 +139,7 @@ module mtc_host
   logic      [        LineW-1:0]             rd_pending_last;
   logic                                      rd_issue;
   meta_rsp_t                                 rd_rsp;
+  logic      [ ReadTrackers-1:0]             rd_stale;
   logic                                      rd_err;
   logic      [        PageW-1:0]             rd_err_page;
 
@@ -166,6 +168,7 @@ module mtc_host
   logic      [        LineW-1:0]             wr_pending_last;
   logic                                      wr_issue;
   meta_rsp_t                                 wr_rsp;
+  logic      [WriteTrackers-1:0]             wr_stale;
   logic                                      wr_err_slverr;
   logic                                      wr_err_capacity;
   logic      [        PageW-1:0]             wr_err_slverr_page;
@@ -246,6 +249,7 @@ module mtc_host
       .meta_rsp_i      (rd_rsp),
       .meta_wake_i     (meta_wake_i),
       .tick_i          (tick),
+      .stale_o         (rd_stale),
       .fwd_i           (fwd_i),
       .near_ar_valid_o (near_ar_valid),
       .near_ar_o       (near_req_o.ar),
@@ -316,6 +320,7 @@ module mtc_host
       .meta_rsp_i         (wr_rsp),
       .meta_wake_i        (meta_wake_i),
       .tick_i             (tick),
+      .stale_o            (wr_stale),
       .near_aw_valid_o    (near_aw_valid),
       .near_aw_o          (near_req_o.aw),
       .near_aw_ready_i    (near_rsp_i.aw_ready),
@@ -483,6 +488,24 @@ module mtc_host
       if (handshake && !held_q && !replay_valid_q) write_turn_q <= !issue_write;
     end
   end
+
+  // Lookup in stage 1 of the metadata unit, which drops it if its tracker
+  // already knows the outcome
+  logic                lookup_s1_q;
+  logic [MetaTagW-1:0] lookup_s1_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_s1_q     <= 1'b0;
+      lookup_s1_tag_q <= '0;
+    end else begin
+      lookup_s1_q     <= handshake;
+      lookup_s1_tag_q <= meta_req_o.tag;
+    end
+  end
+
+  assign meta_stale_o = lookup_s1_q && (lookup_s1_tag_q[MetaTagW-1] ?
+      wr_stale[lookup_s1_tag_q[WriteTagW-1:0]] : rd_stale[lookup_s1_tag_q[ReadTagW-1:0]]);
 
   // Error reports, queued per kind and sent one per cycle
   localparam int unsigned ErrKinds = 3;

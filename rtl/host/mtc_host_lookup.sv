@@ -3,7 +3,8 @@
 // passes while the retry answer is still in the metadata pipeline is not
 // lost. A waiter that sees no wake-up re-issues after two backstop ticks.
 // The demand job of a read and the failed promotion of a write are known
-// from their wake-up alone, so we keep those two until the next answer.
+// from their wake-up alone, so we keep those two until the next answer, and
+// the metadata unit drops a lookup of ours that it meets after them.
 module mtc_host_lookup
   import mtc_pkg::*;
 #(
@@ -27,7 +28,8 @@ module mtc_host_lookup
     output logic                         ok_o,
     output logic                         job_o,
     output logic                         fail_o,
-    output logic                         timeout_o
+    output logic                         timeout_o,
+    output logic                         stale_o
 );
   `include "mtc_assert.svh"
 
@@ -84,10 +86,15 @@ module mtc_host_lookup
     wake_now.write_failed           = wake_i.unlock_fail_writes && wake_now.reason[RetryLocked];
   end
 
-  assign answer_woken  = seen_q.reason[reason_i] || wake_now.reason[reason_i];
-  assign job_heard     = !IsWrite && (seen_q.job_mine || wake_now.job_mine);
-  assign answer_failed = seen_q.write_failed || wake_now.write_failed;
-  assign wait_woken    = wake_now.reason[reason_q];
+  assign answer_woken = seen_q.reason[reason_i] || wake_now.reason[reason_i];
+  assign job_heard = !IsWrite && (seen_q.job_mine || wake_now.job_mine);
+  assign answer_failed = IsWrite && (seen_q.write_failed || wake_now.write_failed);
+  assign wait_woken = wake_now.reason[reason_q];
+
+  // Our lookup in stage 1 is stale once we know its outcome. A wake-up of the
+  // operation just ahead of it in stage 1 reaches us too late for this flag,
+  // so the metadata unit matches that one itself.
+  assign stale_o = state_q == LookupIssued && (IsWrite ? seen_q.write_failed : seen_q.job_mine);
 
   // Outcomes are taken from the state flops and the answer alone. Keep start_i
   // and issue_i out of this block, because a finished tracker must never reach
@@ -98,25 +105,24 @@ module mtc_host_lookup
     fail_o    = 1'b0;
     timeout_o = 1'b0;
 
-    // A read whose fill started its job takes the job at the next answer,
-    // whatever that says. A re-issued lookup can find the page locked by that
-    // job, or already NEAR, and the job forwards the lines either way.
+    // A read whose fill started its job takes the job at the next answer, and
+    // a write that heard its promotion fail answers SLVERR. The metadata unit
+    // has dropped that lookup and answered it Aborted.
     if (state_q == LookupIssued && rsp_valid_i) begin
       if (job_heard) begin
         job_o = 1'b1;
+      end else if (answer_failed) begin
+        fail_o = 1'b1;
       end else begin
         unique case (status_i)
-          MetaStatOk: ok_o = 1'b1;
+          MetaStatOk:    ok_o = 1'b1;
           MetaStatJob: begin
             // A write never gets a job of its own
             job_o  = !IsWrite;
             fail_o = IsWrite;
           end
-          MetaStatRetry: begin
-            // The promotion this write waited for timed out and left the page FAR
-            fail_o = IsWrite && reason_i == RetryLocked && answer_failed;
-          end
-          default:    fail_o = 1'b1;
+          MetaStatRetry: ;
+          default:       fail_o = 1'b1;
         endcase
       end
     end
@@ -221,4 +227,7 @@ module mtc_host_lookup
               rst_ni)
   `MTC_ASSERT(AnswerOnlyIssued, rsp_valid_i |-> state_q == LookupIssued, clk_i, rst_ni)
   `MTC_ASSERT(StartOnlyIdle, start_i |-> state_q == LookupIdle, clk_i, rst_ni)
+  `MTC_ASSERT(AbortedOnlyStale,
+              rsp_valid_i |-> (status_i == MetaStatAborted) == (job_heard || answer_failed), clk_i,
+              rst_ni)
 endmodule

@@ -58,23 +58,24 @@ module mtc_host_write
     output logic [        LineW-1:0]             alloc_last_o,
 
     // metadata lookups
-    output logic                       new_lookup_o,
-    output logic       [WriteTagW-1:0] new_tag_o,
-    output logic       [    PageW-1:0] new_page_o,
-    output logic       [    LineW-1:0] new_first_o,
-    output logic       [    LineW-1:0] new_last_o,
-    output logic                       pending_valid_o,
-    output logic       [WriteTagW-1:0] pending_tag_o,
-    output logic       [    PageW-1:0] pending_page_o,
-    output logic       [    LineW-1:0] pending_first_o,
-    output logic       [    LineW-1:0] pending_last_o,
-    input  logic                       issue_i,
-    input  logic                       queued_i,
-    input  logic       [WriteTagW-1:0] queued_tag_i,
-    input  logic       [WriteTagW-1:0] issue_tag_i,
-    input  meta_rsp_t                  meta_rsp_i,
-    input  meta_wake_t                 meta_wake_i,
-    input  logic                       tick_i,
+    output logic                           new_lookup_o,
+    output logic       [    WriteTagW-1:0] new_tag_o,
+    output logic       [        PageW-1:0] new_page_o,
+    output logic       [        LineW-1:0] new_first_o,
+    output logic       [        LineW-1:0] new_last_o,
+    output logic                           pending_valid_o,
+    output logic       [    WriteTagW-1:0] pending_tag_o,
+    output logic       [        PageW-1:0] pending_page_o,
+    output logic       [        LineW-1:0] pending_first_o,
+    output logic       [        LineW-1:0] pending_last_o,
+    input  logic                           issue_i,
+    input  logic                           queued_i,
+    input  logic       [    WriteTagW-1:0] queued_tag_i,
+    input  logic       [    WriteTagW-1:0] issue_tag_i,
+    input  meta_rsp_t                      meta_rsp_i,
+    input  meta_wake_t                     meta_wake_i,
+    input  logic                           tick_i,
+    output logic       [WriteTrackers-1:0] stale_o,
 
     output logic     near_aw_valid_o,
     output near_ax_t near_aw_o,
@@ -368,7 +369,8 @@ module mtc_host_write
         .ok_o       (lookup_ok[i]),
         .job_o      (lookup_job[i]),
         .fail_o     (lookup_fail[i]),
-        .timeout_o  (lookup_timeout[i])
+        .timeout_o  (lookup_timeout[i]),
+        .stale_o    (stale_o[i])
     );
   end
 

@@ -22,6 +22,7 @@ module mtc_meta_pipe
     input  meta_req_t  host_req_i,
     output logic       host_req_ready_o,
     output meta_rsp_t  host_rsp_o,
+    input  logic       host_stale_i,
     input  meta_req_t  mig_req_i,
     output logic       mig_req_ready_o,
     output meta_rsp_t  mig_rsp_o,
@@ -271,6 +272,21 @@ module mtc_meta_pipe
       .victim_fields_o(victim_fields)
   );
 
+  // A host lookup whose tracker already knows its outcome, from the demand
+  // job of a read or the failed promotion of a write, is answered Aborted and
+  // changes nothing. The host port flags the ones it heard of in time, and the
+  // wake-up of the operation just ahead in stage 1 is matched here.
+  logic s1_host_lookup;
+  logic host_stale;
+
+  assign s1_host_lookup = s1_q.valid && s1_q.kind == PipeRequest && s1_q.port == PortHost
+      && s1_q.req.op inside {MetaLookupRead, MetaLookupWrite};
+  assign host_stale = s1_host_lookup && (host_stale_i
+      || (s1_q.req.op == MetaLookupRead && wake_o.fill_job_valid
+          && wake_o.fill_tag == s1_q.req.tag)
+      || (s1_q.req.op == MetaLookupWrite && wake_o.unlock_valid && wake_o.unlock_fail_writes
+          && wake_o.unlock_page == page));
+
   // Decision
   meta_rsp_t  rsp_d;
   meta_port_e rsp_port_d;
@@ -458,7 +474,10 @@ module mtc_meta_pipe
             MetaInit: start_init_o = 1'b1;
 
             default: begin
-              if (!hit) begin
+              if (host_stale) begin
+                rsp_d.fields = '0;
+                rsp_d.status = MetaStatAborted;
+              end else if (!hit) begin
                 // Miss: join a fill, or take an MSHR for one
                 rsp_d.fields = '0;
                 rsp_d.status = MetaStatRetry;
@@ -685,4 +704,9 @@ module mtc_meta_pipe
   end
 
   `MTC_ASSERT(FillNeverHits, !(s1_q.valid && s1_q.kind == PipeFill && hit), clk_i, rst_ni)
+  `MTC_ASSERT(StaleHostLookup, host_stale_i |-> s1_host_lookup, clk_i, rst_ni)
+  `MTC_ASSERT(StaleTakesNoLock, host_stale |-> !lock_take && !lock_abort && !job_start_d.valid,
+              clk_i, rst_ni)
+  `MTC_ASSERT(StaleWritesNothing, host_stale |-> !mshr_alloc_o && !flags_write && !ram_write,
+              clk_i, rst_ni)
 endmodule

@@ -166,6 +166,7 @@ module mtc_top
   meta_req_t                         host_meta_req;
   logic                              host_meta_req_ready;
   meta_rsp_t                         host_meta_rsp;
+  logic                              host_meta_stale;
   meta_req_t                         mig_meta_req;
   logic                              mig_meta_req_ready;
   meta_rsp_t                         mig_meta_rsp;
@@ -299,6 +300,7 @@ module mtc_top
       .meta_req_ready_i(host_meta_req_ready),
       .meta_rsp_i      (host_meta_rsp),
       .meta_wake_i     (meta_wake),
+      .meta_stale_o    (host_meta_stale),
       .fwd_i           (fwd),
       .drain_query_i   (drain_query),
       .drain_busy_o    (drain_busy),
@@ -321,6 +323,7 @@ module mtc_top
       .host_req_i      (host_meta_req),
       .host_req_ready_o(host_meta_req_ready),
       .host_rsp_o      (host_meta_rsp),
+      .host_stale_i    (host_meta_stale),
       .mig_req_i       (mig_meta_req),
       .mig_req_ready_o (mig_meta_req_ready),
       .mig_rsp_o       (mig_meta_rsp),

@@ -59,6 +59,7 @@ module tb_host;
   logic         meta_ready;
   meta_rsp_t    meta_rsp;
   meta_wake_t   wake;
+  logic         meta_stale;
   fwd_line_t    fwd;
   drain_query_t drain_query;
   logic         drain_busy;
@@ -90,6 +91,7 @@ module tb_host;
     .meta_req_ready_i(meta_ready),
     .meta_rsp_i      (meta_rsp),
     .meta_wake_i     (wake),
+    .meta_stale_o    (meta_stale),
     .fwd_i           (fwd),
     .drain_query_i   (drain_query),
     .drain_busy_o    (drain_busy),
@@ -550,8 +552,10 @@ module tb_host;
   fwd_event_t  fwd_events[$];
   job_end_t    job_ends[$];
   meta_rsp_t   rsp_stage;
+  logic [PageW-1:0] rsp_stage_page;
   int          lookups = 0;
   int          retries = 0;
+  int          stale_lookups = 0;
   int          jobs_started = 0;
   longint      nolock_page = -1;
   int          nolock_answers = 0;
@@ -738,10 +742,22 @@ module tb_host;
     end else begin
       meta_rsp <= rsp_stage;
       rsp_stage <= '0;
+      // A lookup whose tracker already heard its job start or its promotion fail
+      // is dropped in stage 1, as the metadata unit does
+      if (rsp_stage.valid && (meta_stale
+          || (rsp_stage.op == MetaLookupRead && wake.fill_job_valid && wake.fill_tag == rsp_stage.tag)
+          || (rsp_stage.op == MetaLookupWrite && wake.unlock_valid && wake.unlock_fail_writes
+              && wake.unlock_page == rsp_stage_page))) begin
+        meta_rsp.status <= MetaStatAborted;
+        meta_rsp.reason <= RetryMiss;
+        meta_rsp.fields <= '0;
+        stale_lookups++;
+      end
       if (meta_req.valid && meta_ready) begin
         automatic meta_rsp_t answered;
         answer(meta_req, answered);
         rsp_stage <= answered;
+        rsp_stage_page <= meta_req.page;
       end
       meta_ready <= ($urandom_range(0, 99) < meta_ready_percent);
 
@@ -1155,8 +1171,8 @@ module tb_host;
     new_write_percent = 40;
     while (read_budget > 0 || write_budget > 0) @(posedge clk);
     wait_idle(100000, "random");
-    $display("random: %0d reads and %0d writes, %0d lookups, %0d retries, %0d jobs",
-             reads_done, writes_done, lookups, retries, jobs_started);
+    $display("random: %0d reads and %0d writes, %0d lookups, %0d retries, %0d dropped, %0d jobs",
+             reads_done, writes_done, lookups, retries, stale_lookups, jobs_started);
 
     // Full pressure on the read buffer and trackers, random bursts and then
     // single lines at the 60-cycle latency of the throughput target

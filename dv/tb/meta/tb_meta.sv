@@ -57,6 +57,7 @@ module tb_meta;
     .host_req_i      (host_req),
     .host_req_ready_o(host_ready),
     .host_rsp_o      (host_rsp),
+    .host_stale_i    (1'b0),
     .mig_req_i       (mig_req),
     .mig_req_ready_o (mig_ready),
     .mig_rsp_o       (mig_rsp),
