@@ -474,10 +474,12 @@ module tb_meta;
   alloc_free_t frees_expected [$];
   int          err_count [err_code_e];
   int          retry_count [8];
+  int          dropped_count [2];
   bit          check_model = 1'b1;
 
-  // Wake-ups seen, for the directed tests
+  // Wake-ups seen, for the directed tests, and the one of the cycle before
   meta_wake_t  wake_log [$];
+  meta_wake_t  wake_before = '0;
   job_start_t  job_log [$];
 
   function automatic meta_req_t make_req(input meta_op_e op, input int page, input int tag);
@@ -529,8 +531,20 @@ module tb_meta;
     unique case (req.op)
       MetaLookupRead, MetaLookupWrite: begin
         bit write;
+        bit stale;
         write = (req.op == MetaLookupWrite);
-        if (rsp.status == MetaStatOk) begin
+        // A host lookup that meets its own fill job, or the failed promotion
+        // of its page, in the wake-up of its stage 1 cycle is dropped
+        stale = port == 0 && (write ? wake_before.unlock_valid && wake_before.unlock_fail_writes
+                                      && wake_before.unlock_page == req.page
+                                    : wake_before.fill_job_valid && wake_before.fill_tag == req.tag);
+        expect_true((rsp.status == MetaStatAborted) == stale,
+                    $sformatf("lookup of page %0d tag %0d answered %0d, stale %0d", page, req.tag,
+                              rsp.status, stale));
+        if (rsp.status == MetaStatAborted) begin
+          expect_true(!job_start.valid, "a dropped lookup starts no job");
+          dropped_count[write]++;
+        end else if (rsp.status == MetaStatOk) begin
           expect_true(job < 0 || locks[job].kind == JobDemote, $sformatf("page %0d answered Ok while locked", page));
           expect_true(comparable(rsp.fields) == comparable(model) || (write && model.state == PageNear
                       && rsp.fields.incompressible == 1'b0),
@@ -705,6 +719,7 @@ module tb_meta;
     end
 
     if (wake != '0) wake_log.push_back(wake);
+    wake_before = wake;
     if (wake.fill_job_valid) begin
       expect_true(wake.fill_valid && job_start.valid && job_start.job == wake.fill_job
                   && job_start.page == wake.fill_page, "fill job wake-up matches its job start");
@@ -1489,6 +1504,7 @@ module tb_meta;
     $display("random: host retries miss %0d, mshr full %0d, set busy %0d, locked %0d, no lock %0d, pinned %0d, no frame %0d",
              retry_count[RetryMiss], retry_count[RetryMshrFull], retry_count[RetrySetBusy], retry_count[RetryLocked],
              retry_count[RetryNoLock], retry_count[RetrySetPinned], retry_count[RetryNoFrame]);
+    $display("random: host lookups dropped, %0d reads and %0d writes", dropped_count[0], dropped_count[1]);
 
     // Progress: a unit that answers everything with a retry must not pass
     begin
