@@ -81,6 +81,7 @@ module fv_host
     .drain_busy_o    (drain_busy),
     .near_req_o      (near_req),
     .near_rsp_i      (near_rsp_i),
+    .frame_wait_o    (),
     .err_o           (err)
   );
 

@@ -52,6 +52,9 @@ module mtc_host
     output near_req_t near_req_o,
     input  near_rsp_t near_rsp_i,
 
+    // a write is waiting for a free near frame
+    output logic frame_wait_o,
+
     output err_report_t err_o
 );
   `include "mtc_assert.svh"
@@ -316,6 +319,7 @@ module mtc_host
       .meta_rsp_i         (wr_rsp),
       .meta_wake_i        (meta_wake_i),
       .tick_i             (tick),
+      .frame_wait_o       (frame_wait_o),
       .near_aw_valid_o    (near_aw_valid),
       .near_aw_o          (near_req_o.aw),
       .near_aw_ready_i    (near_rsp_i.aw_ready),

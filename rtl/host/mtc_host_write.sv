@@ -75,6 +75,7 @@ module mtc_host_write
     input  meta_rsp_t                  meta_rsp_i,
     input  meta_wake_t                 meta_wake_i,
     input  logic                       tick_i,
+    output logic                       frame_wait_o,
 
     output logic     near_aw_valid_o,
     output near_ax_t near_aw_o,
@@ -701,6 +702,34 @@ module mtc_host_write
 
   assign done_o = finished_q;
 
+  // Writes waiting for a free frame, from their first RetryNoFrame answer
+  // until they leave the lookup. The flag keeps read and background
+  // promotions off the frames meanwhile, so it must not wait for a wake-up.
+  logic [WriteTrackers-1:0] frame_wait_q;
+  logic [WriteTrackers-1:0] frame_wait_d;
+  logic                     frame_wait_any_q;
+  logic                     no_frame_answer;
+
+  assign no_frame_answer = meta_rsp_i.valid && meta_rsp_i.status == MetaStatRetry &&
+                           meta_rsp_i.reason == RetryNoFrame;
+
+  for (genvar i = 0; i < WriteTrackers; i++) begin : g_frame_wait
+    assign frame_wait_d[i] = (frame_wait_q[i] && looking[i]) ||
+                             (no_frame_answer && meta_rsp_i.tag[WriteTagW-1:0] == WriteTagW'(i));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_wait_q     <= '0;
+      frame_wait_any_q <= 1'b0;
+    end else begin
+      frame_wait_q     <= frame_wait_d;
+      frame_wait_any_q <= |frame_wait_d;
+    end
+  end
+
+  assign frame_wait_o = frame_wait_any_q;
+
   // Checks
   logic [$clog2(WriteTrackers+1)-1:0] busy_count;
 
@@ -723,6 +752,8 @@ module mtc_host_write
               rst_ni)
   `MTC_ASSERT(ReleaseBusy, release_valid |-> entry_q[release_tag].state != WrFree, clk_i, rst_ni)
   `MTC_ASSERT(AllocFree, alloc |-> !lookup_busy[alloc_tag], clk_i, rst_ni)
+  `MTC_ASSERT(NoFrameWhileLooking, no_frame_answer |-> looking[meta_rsp_i.tag[WriteTagW-1:0]],
+              clk_i, rst_ni)
   `MTC_ASSERT(StagedPredWaits, stage_pred_q |-> entry_q[stage_pred_tag_q].state != WrFree, clk_i,
               rst_ni)
   `MTC_ASSERT(OneFreePerSlotRun, !(drop_valid && near_release && drop_tag == near_release_tag),

@@ -32,6 +32,7 @@ module mtc_migrate
     output alloc_free_t                   alloc_free_o,
     input  logic                          alloc_free_ready_i,
     input  logic        [FrameCountW-1:0] free_frames_i,
+    input  logic                          frame_wait_i,
 
     // tracker
     output drain_query_t drain_query_o,
@@ -128,6 +129,7 @@ module mtc_migrate
         .rst_ni        (rst_ni),
         .cfg_i         (cfg_i),
         .free_frames_i (free_frames_i),
+        .frame_wait_i  (frame_wait_i),
         .start_i       (job_start_i),
         .meta_req_o    (job_meta_req[j]),
         .meta_gnt_i    (job_meta_gnt[j]),

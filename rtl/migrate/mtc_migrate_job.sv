@@ -14,6 +14,7 @@ module mtc_migrate_job
     input logic                       rst_ni,
     input mtc_cfg_t                   cfg_i,
     input logic     [FrameCountW-1:0] free_frames_i,
+    input logic                       frame_wait_i,
 
     input job_start_t start_i,
 
@@ -102,6 +103,9 @@ module mtc_migrate_job
 
   logic                      background;
   logic                      promotion;
+  logic                      write_job;
+  logic                      yield_frame;
+  logic                      frame_ask;
   logic                      start;
   logic                      meta_answer;
   logic                      alloc_answer;
@@ -119,6 +123,13 @@ module mtc_migrate_job
   assign background = (kind_q == JobDemote) || (kind_q == JobPromoteBg);
   assign promotion    = (kind_q == JobPromoteRead) || (kind_q == JobPromoteWrite) ||
                         (kind_q == JobPromoteBg);
+  assign write_job = (kind_q == JobPromoteWrite) || (kind_q == JobZeroFill);
+
+  // While a host write waits for a frame, a read is served from the stream
+  // buffer and a background promotion gives up, so the next frame freed is
+  // left for the write
+  assign yield_frame = frame_wait_i && ((kind_q == JobPromoteRead) || (kind_q == JobPromoteBg));
+  assign frame_ask = (state_q == StAllocFrame) && !yield_frame;
 
   // An expired job still gives its frame writes a while to answer, so a
   // frame whose writes all end OKAY goes back through the free path
@@ -241,14 +252,21 @@ module mtc_migrate_job
             // A background promotion takes a frame only while frames are
             // plentiful, so it never competes with a write waiting for one
             JobPromoteBg:
-            state_d = (free_frames_i > cfg_i.high_watermark) ? StAllocFrame : StUnlock;
+            state_d = (free_frames_i > cfg_i.high_watermark) && !frame_wait_i ? StAllocFrame : StUnlock;
             default: state_d = StAllocFrame;
           endcase
         end
       end
 
       StAllocFrame: begin
-        if (alloc_gnt_i) state_d = StAllocFrameWait;
+        if (yield_frame && kind_q == JobPromoteRead) begin
+          serve_d = 1'b1;
+          state_d = StDecode;
+        end else if (yield_frame) begin
+          state_d = StUnlock;
+        end else if (alloc_gnt_i) begin
+          state_d = StAllocFrameWait;
+        end
       end
 
       StAllocFrameWait: begin
@@ -633,10 +651,10 @@ module mtc_migrate_job
     meta_req_o.job_kind               = kind_q;
     meta_req_o.op                     = (state_q == StUnlock) ? MetaUnlock : op_q;
     meta_req_o.valid                  = (state_q == StMeta) || (state_q == StUnlock);
-    meta_req_o.fail_writes            = (expired_q || failed_q) && (kind_q == JobPromoteWrite);
+    meta_req_o.fail_writes            = (expired_q || failed_q) && write_job;
   end
 
-  assign alloc_req_o.valid      = (state_q == StAllocFrame) || (state_q == StAllocSlot);
+  assign alloc_req_o.valid      = frame_ask || (state_q == StAllocSlot);
   assign alloc_req_o.size_class = (state_q == StAllocSlot) ? far_class : '0;
 
   assign drain_req_o            = (state_q == StDrainPage) && !drain_sent_q && !expired_q;

@@ -428,9 +428,9 @@ package mtc_pkg;
     page_state_e         expect_state;
     job_kind_e           job_kind;
     meta_commit_t        commit;
-    // Read only with an unlock. A write promotion that timed out sets it, and
-    // the writes waiting for the page then answer SLVERR, because a replay
-    // would only start the same promotion again.
+    // Read only with an unlock. A failed write promotion or zero fill sets
+    // it, and the writes waiting for the page then answer SLVERR, because a
+    // replay would only start the same job again.
     logic                fail_writes;
   } meta_req_t;
 

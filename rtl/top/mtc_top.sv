@@ -190,6 +190,7 @@ module mtc_top
   logic                              meta_free_ready;
   logic                              frame_avail;
   logic                              frame_freed;
+  logic                              frame_wait;
   logic                              slot_freed;
   logic            [     ClassW-1:0] slot_freed_class;
   logic            [FrameCountW-1:0] free_frames;
@@ -304,6 +305,7 @@ module mtc_top
       .drain_busy_o    (drain_busy),
       .near_req_o      (near_src_req[NearSrcHost]),
       .near_rsp_i      (near_src_rsp[NearSrcHost]),
+      .frame_wait_o    (frame_wait),
       .err_o           (err_reports[ErrSrcHost])
   );
 
@@ -419,6 +421,7 @@ module mtc_top
       .alloc_free_o        (alloc_free),
       .alloc_free_ready_i  (alloc_free_ready),
       .free_frames_i       (free_frames),
+      .frame_wait_i        (frame_wait),
       .drain_query_o       (drain_query),
       .drain_busy_i        (drain_busy),
       .fwd_o               (fwd),

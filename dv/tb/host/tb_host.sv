@@ -95,6 +95,7 @@ module tb_host;
     .drain_busy_o    (drain_busy),
     .near_req_o      (near_req),
     .near_rsp_i      (near_rsp),
+    .frame_wait_o    (),
     .err_o           (err)
   );
 

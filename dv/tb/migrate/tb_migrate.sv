@@ -97,6 +97,7 @@ module tb_migrate;
       .alloc_free_o        (alloc_free),
       .alloc_free_ready_i  (alloc_free_ready),
       .free_frames_i       (free_frames),
+      .frame_wait_i        (1'b0),
       .drain_query_o       (drain_query),
       .drain_busy_i        (drain_busy),
       .fwd_o               (fwd),

@@ -652,3 +652,81 @@ TOP_TEST(release_held_write) {
   print_stats(bench, "release_held_write");
   bench.audit();
 }
+
+// Every frame holds a NEAR page and the host keeps +reads one-line reads of FAR pages outstanding while the sweep
+// demotes. A write to another FAR page must get one of the frames the demotions free, rather than lose each of them
+// to a read promotion and answer SLVERR with CAPACITY.
+TOP_TEST(full_near_write_during_reads) {
+  const unsigned frames = 16, far_count = 48;
+  const unsigned outstanding = unsigned(bench.args.num("reads", 24));
+  const uint64_t write_delay = bench.args.num("write_delay", 4000);
+  bench.model.layout.page_count = 1024;
+  bench.model.layout.frame_count = frames;
+  bench.clear_table();
+  auto near_corpus = compressible_of_class(PageClass::Python, frames);
+  for (unsigned i = 0; i < frames; i++) bench.preload_near(i, near_corpus[i]);
+  auto loaded = preload_far_pages(bench, 512, far_count + 1);
+  fixed_latency(bench.near, 30);
+  fixed_latency(bench.far, 30);
+  bench.start();
+  TB_CHECK(bench.apb_read(MTC_FREE_FRAMES) == 0, "FREE_FRAMES %u with every frame preloaded",
+           bench.apb_read(MTC_FREE_FRAMES));
+  full_speed_host(bench);
+  bench.apb_write(MTC_LOW_WATERMARK, 2);
+  bench.apb_write(MTC_HIGH_WATERMARK, 0x3ffffff);
+  bench.apb_write(MTC_SWEEP_INTERVAL, 1);
+  bench.apb_write(MTC_BW_BYTES, 0x100000);
+  bench.apb_write(MTC_BW_BURST, 0x100000);
+  bench.enable(true, true);
+  const uint32_t wait_limit = bench.apb_read(MTC_WRITE_WAIT_TIMEOUT);
+
+  // Reads of random FAR pages, topped up every few cycles
+  std::vector<HostTxnPtr> reads;
+  unsigned issued = 0;
+  auto top_up = [&]() {
+    unsigned open = 0;
+    for (auto& read : reads) open += !read->done;
+    reads.erase(std::remove_if(reads.begin(), reads.end(), [](const HostTxnPtr& read) { return read->done; }),
+                reads.end());
+    for (; open < outstanding; open++, issued++) {
+      reads.push_back(line_read(uint8_t(issued % 32), loaded[bench.rng.below(far_count)].page, bench.rng.below(64), 1));
+      bench.host.push(reads.back());
+    }
+  };
+  const uint64_t began = bench.cycle;
+  while (bench.cycle - began < write_delay) {
+    top_up();
+    bench.run(4);
+  }
+  const uint32_t promotions_before = read_counter(bench, MTC_CNT_PROMOTION);
+  const uint32_t serves_before = read_counter(bench, MTC_CNT_SERVE);
+
+  const uint64_t write_page = loaded[far_count].page;
+  auto write = line_write(bench.rng, 40, write_page, 21, 1);
+  bench.host.push(write);
+  const uint64_t pushed = bench.cycle;
+  bench.watchdog_cycles = 4 * uint64_t(wait_limit);
+  while (!write->done && bench.cycle - pushed < 2 * uint64_t(wait_limit)) {
+    top_up();
+    bench.run(4);
+  }
+  const uint64_t waited = (write->done ? write->done_cycle : bench.cycle) - pushed;
+  const unsigned issued_with_write = issued;
+  bench.drain(400000);
+  bench.enable(true, false);
+  bench.run(8000);
+  auto counters = bench.read_counters();
+  tb_note("full_near_write_during_reads: %u reads issued, write %s after %llu cycles (wait limit %u); while it "
+          "waited PROMOTION %u SERVE %u; in all PROMOTION %u SERVE %u DEMOTION %u CAPACITY %u",
+          issued_with_write, write->done ? (write->bresp == kOkay ? "OKAY" : "SLVERR") : "not answered",
+          (unsigned long long)waited, wait_limit, counters[MTC_CNT_PROMOTION] - promotions_before,
+          counters[MTC_CNT_SERVE] - serves_before, counters[MTC_CNT_PROMOTION], counters[MTC_CNT_SERVE],
+          counters[MTC_CNT_DEMOTION], counters[MTC_CNT_CAPACITY]);
+  TB_CHECK(write->done, "the write to a FAR page has no B %llu cycles after it was issued", (unsigned long long)waited);
+  TB_CHECK(write->bresp == kOkay && counters[MTC_CNT_CAPACITY] == 0,
+           "the write to a FAR page answered %u with CAPACITY counted %u, while demotions freed frames",
+           write->bresp, counters[MTC_CNT_CAPACITY]);
+  TB_CHECK(counters[MTC_CNT_DEMOTION] > 0, "no demotion freed a frame");
+  print_stats(bench, "full_near_write_during_reads");
+  bench.audit();
+}

@@ -362,3 +362,85 @@ TOP_TEST(failed_unlock_other_page) {
   print_stats(bench, "failed_unlock_other_page");
   bench.audit();
 }
+
+// A write to a ZERO page whose zero fill passes its watchdog, with JOB_TIMEOUT 1, or with +near_delay on the B of
+// every frame write. The page stays ZERO and the write answers SLVERR after one timeout, rather than replaying into
+// a new zero fill that fails the same way.
+TOP_TEST(timeout_zero_fill) {
+  const uint64_t zero_page = 200;
+  const uint32_t timeout = uint32_t(bench.args.num("timeout", 1));
+  const unsigned near_delay = unsigned(bench.args.num("near_delay", 0));
+  Layout& l = bench.model.layout;
+  l.page_count = 256;
+  l.frame_count = 32;
+  bench.clear_table();
+  preload_near_range(bench, 0, 4);
+  bench.preload_zero(zero_page);
+  if (near_delay) {
+    MemFault slow;
+    slow.kind = MemFault::kDelay;
+    slow.on_read = false;
+    slow.on_write = true;
+    slow.low = l.frame_addr(bench.frames_used);
+    slow.high = l.frame_addr(l.frame_count);
+    slow.delay = near_delay;
+    bench.near.faults.push_back(slow);
+  }
+  bench.start();
+  bench.host.config.bready_percent = 100;
+  bench.apb_write(MTC_JOB_TIMEOUT, timeout);
+  const uint32_t free_before = bench.apb_read(MTC_FREE_FRAMES);
+
+  auto& info = bench.model.page(zero_page);
+  info.may_error = true;
+  info.quarantine_on_error = false;
+  auto write = line_write(bench.rng, 1, zero_page, 7, 1);
+  bench.host.push(write);
+  const uint64_t pushed = bench.cycle;
+
+  // One job's bound: its watchdog, the frame write wait after it and the unlock
+  const uint64_t bound = uint64_t(timeout) + near_delay + 4096 + 2000;
+  bench.watchdog_cycles = 4 * bound;
+  while (!write->done && bench.cycle - pushed < bound) bench.run(10);
+  const uint64_t waited = (write->done ? write->done_cycle : bench.cycle) - pushed;
+  bench.run(near_delay + 400);
+  auto counters = bench.read_counters();
+  const uint32_t free_after = bench.apb_read(MTC_FREE_FRAMES);
+  auto log = bench.pop_log();
+  unsigned quarantined = 0;
+  for (auto& entry : log) {
+    TB_CHECK(entry.code == MTC_ERR_JOB_TIMEOUT && entry.page == zero_page, "log code %u for page %#llx",
+             entry.code, (unsigned long long)entry.page);
+    quarantined += entry.quarantined;
+  }
+  tb_note("timeout_zero_fill: JOB_TIMEOUT %u, near write delay %u: write %s after %llu cycles, JOB_TIMEOUT %u "
+          "RETIRED %u, %zu log entries, FREE_FRAMES %u before and %u after",
+          timeout, near_delay, write->done ? (write->bresp == kOkay ? "OKAY" : "SLVERR") : "not answered",
+          (unsigned long long)waited, counters[MTC_CNT_JOB_TIMEOUT], counters[MTC_CNT_RETIRED], log.size(),
+          free_before, free_after);
+  TB_CHECK(write->done, "the write to a ZERO page has no B %llu cycles after it was issued, after %u zero fills timed "
+           "out",
+           (unsigned long long)bound, counters[MTC_CNT_JOB_TIMEOUT]);
+  TB_CHECK(write->bresp == kSlverr, "the write whose zero fill timed out answered %u", write->bresp);
+  TB_CHECK(counters[MTC_CNT_JOB_TIMEOUT] == 1, "JOB_TIMEOUT counted %u times for one write",
+           counters[MTC_CNT_JOB_TIMEOUT]);
+  TB_CHECK(quarantined == 0, "the page was quarantined by a zero fill that only timed out");
+  TB_CHECK(counters[MTC_CNT_RETIRED] == 0 && free_after == free_before,
+           "%u frames retired and FREE_FRAMES %u after %u, although every frame write answered OKAY",
+           counters[MTC_CNT_RETIRED], free_after, free_before);
+
+  // The page is still ZERO, and with the normal bound the next write fills it
+  bench.near.faults.clear();
+  bench.apb_write(MTC_JOB_TIMEOUT, MTC_JOB_TIMEOUT_RESET);
+  bench.host.push(line_read(2, zero_page, 0, 64));
+  bench.drain(100000);
+  info.may_error = false;
+  auto again = line_write(bench.rng, 3, zero_page, 9, 1);
+  bench.host.push(again);
+  bench.host.push(line_read(4, zero_page, 0, 64));
+  bench.drain(100000);
+  TB_CHECK(again->bresp == kOkay, "a write to the ZERO page answered %u once JOB_TIMEOUT was back to its reset value",
+           again->bresp);
+  print_stats(bench, "timeout_zero_fill");
+  bench.audit();
+}
