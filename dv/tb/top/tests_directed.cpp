@@ -657,15 +657,15 @@ TOP_TEST(release_held_write) {
 // demotes. A write to another FAR page must get one of the frames the demotions free, rather than lose each of them
 // to a read promotion and answer SLVERR with CAPACITY.
 TOP_TEST(full_near_write_during_reads) {
-  const unsigned frames = 16, far_count = 48;
+  const unsigned frames = 16, far_count = 48, jobs = 4;
   const unsigned outstanding = unsigned(bench.args.num("reads", 24));
   const uint64_t write_delay = bench.args.num("write_delay", 4000);
-  bench.model.layout.page_count = 1024;
+  bench.model.layout.page_count = bench.args.num("page_count", 128);
   bench.model.layout.frame_count = frames;
   bench.clear_table();
   auto near_corpus = compressible_of_class(PageClass::Python, frames);
   for (unsigned i = 0; i < frames; i++) bench.preload_near(i, near_corpus[i]);
-  auto loaded = preload_far_pages(bench, 512, far_count + 1);
+  auto loaded = preload_far_pages(bench, bench.args.num("far_first", 32), far_count + 1);
   fixed_latency(bench.near, 30);
   fixed_latency(bench.far, 30);
   bench.start();
@@ -689,7 +689,8 @@ TOP_TEST(full_near_write_during_reads) {
     reads.erase(std::remove_if(reads.begin(), reads.end(), [](const HostTxnPtr& read) { return read->done; }),
                 reads.end());
     for (; open < outstanding; open++, issued++) {
-      reads.push_back(line_read(uint8_t(issued % 32), loaded[bench.rng.below(far_count)].page, bench.rng.below(64), 1));
+      uint64_t page = loaded[bench.rng.below(far_count)].page;
+      reads.push_back(line_read(uint8_t(issued % 32), page, bench.rng.below(64), 1));
       bench.host.push(reads.back());
     }
   };
@@ -700,6 +701,8 @@ TOP_TEST(full_near_write_during_reads) {
   }
   const uint32_t promotions_before = read_counter(bench, MTC_CNT_PROMOTION);
   const uint32_t serves_before = read_counter(bench, MTC_CNT_SERVE);
+  tb_note("full_near_write_during_reads: before the write PROMOTION %u SERVE %u DEMOTION %u", promotions_before,
+          serves_before, read_counter(bench, MTC_CNT_DEMOTION));
 
   const uint64_t write_page = loaded[far_count].page;
   auto write = line_write(bench.rng, 40, write_page, 21, 1);
@@ -711,6 +714,8 @@ TOP_TEST(full_near_write_during_reads) {
     bench.run(4);
   }
   const uint64_t waited = (write->done ? write->done_cycle : bench.cycle) - pushed;
+  const uint32_t promoted = read_counter(bench, MTC_CNT_PROMOTION) - promotions_before;
+  const uint32_t served = read_counter(bench, MTC_CNT_SERVE) - serves_before;
   const unsigned issued_with_write = issued;
   bench.drain(400000);
   bench.enable(true, false);
@@ -719,14 +724,17 @@ TOP_TEST(full_near_write_during_reads) {
   tb_note("full_near_write_during_reads: %u reads issued, write %s after %llu cycles (wait limit %u); while it "
           "waited PROMOTION %u SERVE %u; in all PROMOTION %u SERVE %u DEMOTION %u CAPACITY %u",
           issued_with_write, write->done ? (write->bresp == kOkay ? "OKAY" : "SLVERR") : "not answered",
-          (unsigned long long)waited, wait_limit, counters[MTC_CNT_PROMOTION] - promotions_before,
-          counters[MTC_CNT_SERVE] - serves_before, counters[MTC_CNT_PROMOTION], counters[MTC_CNT_SERVE],
-          counters[MTC_CNT_DEMOTION], counters[MTC_CNT_CAPACITY]);
+          (unsigned long long)waited, wait_limit, promoted, served, counters[MTC_CNT_PROMOTION],
+          counters[MTC_CNT_SERVE], counters[MTC_CNT_DEMOTION], counters[MTC_CNT_CAPACITY]);
   TB_CHECK(write->done, "the write to a FAR page has no B %llu cycles after it was issued", (unsigned long long)waited);
   TB_CHECK(write->bresp == kOkay && counters[MTC_CNT_CAPACITY] == 0,
            "the write to a FAR page answered %u with CAPACITY counted %u, while demotions freed frames",
            write->bresp, counters[MTC_CNT_CAPACITY]);
   TB_CHECK(counters[MTC_CNT_DEMOTION] > 0, "no demotion freed a frame");
+
+  // Once the write waits, reads are served and only the promotions already holding a frame, at most one per job,
+  // and the write's own can commit
+  TB_CHECK(promoted <= jobs + 1, "%u promotions committed while the write waited for a frame", promoted);
   print_stats(bench, "full_near_write_during_reads");
   bench.audit();
 }

@@ -89,8 +89,9 @@ TOP_TEST(host_staging_crowd) {
   bench.audit();
 }
 
-// The crowd of the test above on FAR pages whose demand jobs may run out of JOB_TIMEOUT. A timed-out read ends
-// poisoned and the page stays FAR, but no frame or slot may be freed twice or handed out twice.
+// The crowd of the test above on FAR and ZERO pages whose demand jobs may run out of JOB_TIMEOUT. A timed-out read
+// ends poisoned, a write waiting on a timed-out job answers SLVERR and the page keeps its state, but no frame or slot
+// may be freed twice or handed out twice.
 TOP_TEST(host_staging_timeouts) {
   bench.model.layout.page_count = 64;
   bench.model.layout.frame_count = 48;
@@ -98,7 +99,7 @@ TOP_TEST(host_staging_timeouts) {
   auto pages = crowded_pages(bench, unsigned(bench.args.num("near_pages", 2)), unsigned(bench.args.num("zero_pages", 0)),
                              unsigned(bench.args.num("far_pages", 6)));
   for (uint64_t page : pages) {
-    if (page < 48) continue;
+    if (page < 32) continue;
     bench.model.page(page).may_error = true;
     bench.model.page(page).quarantine_on_error = false;
   }
