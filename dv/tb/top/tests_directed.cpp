@@ -716,15 +716,17 @@ TOP_TEST(full_near_write_during_reads) {
   const uint64_t waited = (write->done ? write->done_cycle : bench.cycle) - pushed;
   const uint32_t promoted = read_counter(bench, MTC_CNT_PROMOTION) - promotions_before;
   const uint32_t served = read_counter(bench, MTC_CNT_SERVE) - serves_before;
+  const uint32_t free_at_answer = bench.apb_read(MTC_FREE_FRAMES);
   const unsigned issued_with_write = issued;
   bench.drain(400000);
   bench.enable(true, false);
   bench.run(8000);
   auto counters = bench.read_counters();
   tb_note("full_near_write_during_reads: %u reads issued, write %s after %llu cycles (wait limit %u); while it "
-          "waited PROMOTION %u SERVE %u; in all PROMOTION %u SERVE %u DEMOTION %u CAPACITY %u",
+          "waited PROMOTION %u SERVE %u, FREE_FRAMES %u at its answer; in all PROMOTION %u SERVE %u DEMOTION %u "
+          "CAPACITY %u",
           issued_with_write, write->done ? (write->bresp == kOkay ? "OKAY" : "SLVERR") : "not answered",
-          (unsigned long long)waited, wait_limit, promoted, served, counters[MTC_CNT_PROMOTION],
+          (unsigned long long)waited, wait_limit, promoted, served, free_at_answer, counters[MTC_CNT_PROMOTION],
           counters[MTC_CNT_SERVE], counters[MTC_CNT_DEMOTION], counters[MTC_CNT_CAPACITY]);
   TB_CHECK(write->done, "the write to a FAR page has no B %llu cycles after it was issued", (unsigned long long)waited);
   TB_CHECK(write->bresp == kOkay && counters[MTC_CNT_CAPACITY] == 0,
