@@ -191,6 +191,7 @@ module mtc_top
   logic                              meta_free_ready;
   logic                              frame_avail;
   logic                              frame_freed;
+  logic                              frame_wait;
   logic                              slot_freed;
   logic            [     ClassW-1:0] slot_freed_class;
   logic            [FrameCountW-1:0] free_frames;
@@ -306,6 +307,7 @@ module mtc_top
       .drain_busy_o    (drain_busy),
       .near_req_o      (near_src_req[NearSrcHost]),
       .near_rsp_i      (near_src_rsp[NearSrcHost]),
+      .frame_wait_o    (frame_wait),
       .err_o           (err_reports[ErrSrcHost])
   );
 
@@ -422,6 +424,7 @@ module mtc_top
       .alloc_free_o        (alloc_free),
       .alloc_free_ready_i  (alloc_free_ready),
       .free_frames_i       (free_frames),
+      .frame_wait_i        (frame_wait),
       .drain_query_o       (drain_query),
       .drain_busy_i        (drain_busy),
       .fwd_o               (fwd),
