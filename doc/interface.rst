@@ -307,9 +307,10 @@ operations it sends.
      - Possible answers
    * - host port
      - lookup read, lookup write
-     - Ok, Job (a read that starts a demand promotion), Retry for a miss, a
-       full MSHR file, a busy or pinned set, a locked page, no free lock entry
-       or no free frame
+     - Ok, Job (a read that starts a demand promotion), Aborted (a lookup
+       whose tracker already knows its outcome), Retry for a miss, a full
+       MSHR file, a busy or pinned set, a locked page, no free lock entry or
+       no free frame
    * - migration engine
      - sweep peek, sweep lock, set referenced, commit, unlock
      - Ok, Failed (sweep lock, commit, unlock), Aborted (commit), Retry for a
@@ -319,7 +320,12 @@ operations it sends.
      - Ok, Failed (init), Retry for a miss, a full MSHR file, a busy or pinned
        set or a locked page
 
-A host lookup is never answered Failed. Failed means that an operation named
+A host lookup is answered Aborted when its tracker had already heard, before
+the lookup reached the metadata pipeline, that its own demand job started
+(a read) or that its page's promotion failed (a write). Such a lookup changes
+nothing, and the tracker completes from what it heard (Migration engine,
+Writes waiting for a failed promotion). A host lookup is never answered
+Failed. Failed means that an operation named
 a lock it does not hold or a state the page no longer has, or that the table
 init failed, and the host port sends none of those operations. A lookup that
 cannot finish answers Retry, and a lookup of a QUARANTINED page answers Ok
@@ -440,13 +446,17 @@ near tier that holds the entry. With ``TABLE_BASE`` at 0x800, for example,
 the first block holds the entries of pages 0 to 127. Entries in a failed block
 then always read as QUARANTINED and are never written back.
 
-The block keeps up to eight runs of consecutive failed blocks. A failed block
-inside a run changes nothing, and one next to a run extends it. When all eight
-runs are in use, a failed block that touches none of them joins the nearest
-run, and the blocks between them then count as failed too. Up to eight
-separate damaged regions of any length therefore cost only their own pages.
-Only a ninth separate region can cost healthy pages (those whose entries lie
-in the blocks between it and its nearest run). A successful ``INIT`` clears
+The block keeps up to eight runs of consecutive failed blocks, each held as
+its first and last block. A failed block inside a run changes nothing, one
+next to a run (one below its first or one above its last block) extends that
+run, and any other block takes a free run. Two runs are never joined, so a
+region whose blocks fail out of address order (blocks 6, 8 and then 7, for
+example) can take two runs. When all eight runs are in use, a block that
+touches none of them joins the run with the smallest gap to it, or on a tie
+the run below it, and the blocks between then count as failed too. Up to
+eight runs therefore cost only their own pages, and only the ninth can cost
+healthy pages (those whose entries lie in the blocks it takes in between).
+Only the block whose write-back failed is logged. A successful ``INIT`` clears
 the failed blocks.
 
 Far-tier streams

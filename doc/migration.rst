@@ -10,8 +10,10 @@ counters, and the bandwidth cap on background jobs.
 
 A host read of a FAR page is promoted when a near frame is free and no host
 write is waiting for one. Otherwise it runs as a serve job, which returns the
-lines from the decompress buffer and leaves the page FAR, so a frame freed by
-a demotion goes to a waiting write.
+lines from the decompress buffer and leaves the page FAR. A background
+promotion started while a write waits ends without taking a frame. A write
+waits from its first ``RetryNoFrame`` answer until it leaves its lookup, so a
+frame freed by a demotion in that time goes to a waiting write.
 
 Traffic at the ports
 --------------------
@@ -114,6 +116,12 @@ logged an error of its own, which is one of these:
   the page stays FAR with its frame retired
 * its decode failed on a CRC, a format check or a far SLVERR, and the page is
   quarantined
+
+A lookup that the write had already sent when the failed unlock passed is
+dropped by the metadata unit (answered ``Aborted``), so it takes no lock and
+starts no second promotion. In the same way a read that has heard the fill
+wake-up starting its own demand job takes that job, and a lookup it sent
+before is dropped.
 
 Reads waiting on the page replay as usual. A promotion that found no free
 frame logged nothing, so its write replays and is answered ``RetryNoFrame``

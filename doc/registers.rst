@@ -279,7 +279,8 @@ point ``DONE`` is set and the ``CMD_DONE`` interrupt status bit is raised.
    * - 4
      - ``INIT``
      - The metadata cache is invalidated and pages 0 to ``PAGE_COUNT`` - 1 get
-       zero entries.
+       zero entries. Exactly the 16 bytes of each of these entries are
+       written, whatever the offset of ``TABLE_BASE`` within a line.
    * - 5
      - ``SAVE``
      - The allocator returns its prefetched slots to their rings and writes
