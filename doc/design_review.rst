@@ -823,3 +823,122 @@ near port alone does not show whether the host was waiting a cycle earlier.
        re-issued lookup reads their cause from the table. The test passes
        on seeds 1 to 3 at a backstop of 128, 256 and 384 cycles.
      - ``top_host_far_read_slow_near`` (passes)
+
+Write order, table edges, job watchdogs, frames and unit budgets
+----------------------------------------------------------------
+
+The block as it stood after the previous round was reviewed again, at the
+package sizes and at the reduced sizes of ``syn/reduced.mk``, together with
+the layout constraints. Each case below was run, and each RTL case has a
+top-level test written from the specification that fails on the RTL before
+its fix. The constraint cases were checked by timing runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R8-1
+     - A near memory keeps AWREADY and WREADY high. The first single-beat
+       near write with no write open (an allocator bitmap write, for
+       example) has its AW and its only W beat taken in one cycle. The
+       arbiter pushes the AW onto its W order and pops it in the same
+       cycle while the FIFO is empty, so the pop is lost and
+       ``NoPopWhenEmpty`` fires. Without assertions every later W beat is
+       routed from a stale source, which stalls the W channel or writes
+       data against another source's AW.
+     - serious
+     - Fixed: a write whose only beat goes with its AW is not queued, and
+       the FIFO is popped only for a beat it routed. The arbiter proof now
+       checks that the W order holds exactly the AWs whose last beat is
+       still to go, and the same check runs as an assertion.
+     - ``top_near_write_ready_with_aw`` (passes), ``near_arb`` proof
+   * - R8-2
+     - ``TABLE_BASE`` = 0x1_0010 and ``PAGE_COUNT`` = 28. ``INIT`` writes
+       seven lines from 0x1_0000 with every entry strobed, so the 16 bytes
+       below the table are zeroed and the entry of page 27 keeps its old
+       content.
+     - serious
+     - Fixed: ``INIT`` strobes from the first entry's slot in its line to
+       the last entry's slot, and counts the lines the table touches.
+     - ``top_init_table_offset``, ``top_init_table_sweep`` (pass)
+   * - R8-3
+     - A host write to a ZERO page with ``JOB_TIMEOUT`` = 1, or with frame
+       writes answered after 1,000 cycles at a ``JOB_TIMEOUT`` of 600. The
+       zero fill passes its watchdog and unlocks with the page still ZERO,
+       the write replays and starts another zero fill, and the write gets
+       no B while the condition lasts.
+     - serious
+     - Fixed: the unlock of a zero fill that fails carries the failure flag
+       as that of a write promotion does, so every waiting write answers
+       SLVERR and the page stays ZERO.
+     - ``top_zero_fill_timeout_short``, ``top_zero_fill_timeout_slow_near``,
+       ``top_timeout_zero_fill`` (pass)
+   * - R8-4
+     - ``PAGE_COUNT`` = 8,192 with a table base whose block index ends in
+       0xE1, so the entries of pages 4,096 to 8,191 lie in blocks 0xF1 to
+       0x100. Metadata accesses in that region answer SLVERR. Once more than
+       eight blocks are given up, the list merges them into an aligned run
+       of 256 blocks, and a healthy page such as 0x60 answers SLVERR.
+     - serious
+     - Fixed: the list keeps runs of consecutive failed blocks, a block next
+       to a run extends it, and only with all eight runs in use does a
+       block join the nearest run. The limit is stated in the Interface
+       specification, Checks on a fill.
+     - ``top_damaged_table_region``, ``top_damaged_table_region_boundary``,
+       ``top_damaged_table_eight_regions``,
+       ``top_damaged_table_ninth_region``, ``top_meta_wb_failed_runs``,
+       ``meta_ranges`` (pass)
+   * - R8-5
+     - Sixteen frames, all held by NEAR pages, migration enabled with a low
+       watermark of 2, and 24 one-line reads of FAR pages kept outstanding.
+       A write to another FAR page waits for a frame, and every frame freed
+       by a demotion is taken by a read promotion, so the write answers
+       SLVERR with ``CAPACITY`` after 65,544 cycles.
+     - serious
+     - Fixed in part: while a write waits for a frame, reads of FAR pages
+       are served rather than promoted and a background promotion takes no
+       frame, so the next frame freed goes to the write. Under the same
+       reads the sweep can still find no free lock entry for a demotion, and
+       then no frame is freed at all (known issues).
+     - ``top_full_near_write_far`` seeds 1 to 3 and
+       ``top_full_near_write_during_reads`` (pass), seed 4 (fails, known)
+   * - R8-6
+     - A 64-line write to a FAR page whose promotion's first frame write
+       answers SLVERR, with ``RETRY_BACKSTOP`` of 1 to 3. The write answers
+       SLVERR, but a lookup it re-issued before the failed unlock reaches
+       stage 1 afterwards, takes the lock and promotes the page with no host
+       request on it.
+     - minor
+     - Fixed: a host lookup whose tracker already knows its outcome (its
+       job started, or its promotion failed) is answered Aborted in stage 1
+       and changes nothing. Reads that heard their own demand job are
+       handled the same way.
+     - ``top_failed_promotion_no_replay``, ``top_failed_promotion_backstop``
+       (pass), ``host`` and ``meta_answers`` proofs
+   * - R8-7
+     - Every unit port had a maximum delay of 40% of the period, so a path
+       from a flop of one unit to a flop of another was allowed 2,900 ps in
+       the two unit runs against 2,450 ps in the block, and the arbiter's
+       pass-through paths 1,900 ps against 1,450 ps. Hold at a boundary was
+       covered by neither side, and unit ports had no drive or load.
+     - serious
+     - Fixed: on every boundary between units the two delays add up to the
+       period, split evenly or as listed in ``syn/constraints.sdc`` for the
+       pass-through chains, minimum delays match on both sides, and inputs
+       are driven by a buffer and outputs loaded with 4 fF. Three units then
+       fail before placement (known issues).
+     - ``make synth MTC_UNIT=...``, ``make pnr MTC_UNIT=mtc_near_arb``
+   * - R8-8
+     - The reset port was false-pathed in every unit run, although in a
+       unit it carries the synchronized reset, so recovery and removal were
+       timed nowhere.
+     - serious
+     - Fixed: only ``mtc_top`` false-paths its reset. In a unit the reset
+       ports have an input delay, and the layout reports and their verdict
+       include recovery and removal.
+     - ``make pnr MTC_UNIT=mtc_near_arb``
