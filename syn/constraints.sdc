@@ -43,6 +43,7 @@ proc port_list {patterns} {
 }
 
 proc budget {ports max min} {
+  global reference
   set inputs {}
   set outputs {}
   foreach port $ports {
@@ -53,12 +54,12 @@ proc budget {ports max min} {
     }
   }
   if {[llength $inputs]} {
-    set_input_delay -max $max -clock clk $inputs
-    set_input_delay -min $min -clock clk $inputs
+    set_input_delay -max $max -clock clk -reference_pin $reference $inputs
+    set_input_delay -min $min -clock clk -reference_pin $reference $inputs
   }
   if {[llength $outputs]} {
-    set_output_delay -max $max -clock clk $outputs
-    set_output_delay -min $min -clock clk $outputs
+    set_output_delay -max $max -clock clk -reference_pin $reference $outputs
+    set_output_delay -min $min -clock clk -reference_pin $reference $outputs
   }
 }
 
@@ -94,6 +95,12 @@ set split_ports [dict create \
   mtc_ctrl {meta_req_o* 1800 meta_req_ready_i 1850} \
   mtc_comp {beat_o* 1600 beat_ready_i 1700} \
   mtc_decomp {start_i* 900}]
+
+# Port delays count from the clock at a register of the design, so after
+# clock tree synthesis they carry the tree's insertion delay as the flops of
+# the neighbouring unit would. Counted from the ideal clock at the port, every
+# input of a unit run needed the whole insertion delay in hold buffers.
+set reference [lindex [all_registers -clock_pins] 0]
 
 set data_ports [delete_from_list [all_inputs] [get_ports clk_i]]
 set data_ports [concat $data_ports [all_outputs]]
