@@ -111,11 +111,14 @@ The tests below are marked known in ``dv/tests.list``. No proof of
 Failing timing paths
 --------------------
 
-Setup slack at the slow corner before placement, 2,500 ps, from ``make
-synth`` of the whole block (844,431 cells, 2 hours 32 minutes on a loaded
-machine) on the RTL from before the size parameters, the allocator and
-metadata splits and the fixes listed in the design review's last round.
-Only one endpoint fails.
+Setup slack at the slow corner before placement, 2,500 ps. The whole block
+meets it (``make synth``, 864,404 cells, worst +85.3 ps, no failing
+endpoint). Run alone under the unit budgets of ``syn/constraints.sdc``,
+three units fail on the paths below (``make synth MTC_UNIT=...`` on the
+current RTL). In the whole-block run the same paths meet 2,500 ps, so they
+fail on how the period is split at the unit ports, not on a path longer
+than a period. A split that passes both sides of each boundary does not
+exist for them, so an RTL change is needed before these units are laid out.
 
 .. list-table::
    :header-rows: 1
@@ -123,16 +126,28 @@ Only one endpoint fails.
 
    * - Path
      - Reason
-   * - ``mtc_top``, ``u_rst_sync.sync_q[1]`` to ``sync_q[2]``, -2,261.5 ps
-     - Yosys merged the early reset flop with the chain stage that samples
-       the same signal, so the whole early reset net of the host port hung
-       on ``sync_q[1]`` again, an unbuffered net until placement. The early
-       flop now only sets, which a Yosys run of the synchronizer alone keeps
-       as its own flop, where the earlier form was merged. The whole block
-       has not been synthesized since. The two host paths that failed in
-       the run before (write tracker to the metadata way RAM address, and
-       the AR size into the staged hazard set) now have +162.1 ps and
-       +145.3 ps.
+   * - ``mtc_host``, ``near_rsp_i`` to the read slot flags
+       (``poisoned_q``, ``forwarded_q``, ``filled_o``), -147.7 ps
+     - The near R ID selects the tracker entry's slot among 64 entries,
+       which then sets one flag of 64. The source side of the arbiter
+       boundary keeps 1,000 ps of the period, and the arbiter's own part of
+       the near response path leaves it no more (its routed run has
+       +103.1 ps on that path).
+   * - ``mtc_host``, write tracker allocation to ``meta_req_o``, -117.0 ps,
+       and ``mtc_meta``, ``host_req_i`` to the way RAM address, -109.7 ps
+     - The host request to the metadata unit runs from the write
+       allocation through the request mux into the set index and the
+       address pins of 16 way RAMs. The two units need about 1,350 ps and
+       1,360 ps of it, against 1,250 ps each, and before placement one
+       unbuffered gate drives the 16 macros.
+   * - ``mtc_meta``, ``near_rsp_i`` to the MSHR state, -113.6 ps
+     - A near B frees a victim slot in ``u_victim``, which unparks an MSHR
+       through the pipeline. Before placement the response bit passes five
+       buffers (260 ps) before the logic. The same path had -1.0 ps in the
+       run before the failed block runs and the dropped stale lookups.
+   * - ``mtc_alloc``, ``near_rsp_i`` to the class waiting flags, -28.7 ps
+     - The B ID tag of a ring write feeds the ring count adder and the
+       waiting flag of its class.
 
 Open weaknesses
 ---------------
@@ -143,30 +158,18 @@ Open weaknesses
 
    * - Item
      - Reason
-   * - Allocator timing margin
-     - The allocator meets 2,500 ps before placement with 6.5 ps to spare
-       when its module boundaries are kept
-       (``make synth MTC_UNIT=mtc_alloc SYNTH_HIERARCHICAL=1``). The worst
-       path is the combinational one from ``req_i`` to ``req_ready_o``,
-       which has the 450 ps budget of a port-to-port path. The refill picks
-       from the prefetch level without its own reservation, and no path goes
-       from the refill class register through the reserved count and the
-       level back into the entry port. The path from that register to
-       ``req_ready_o`` has 370.7 ps to spare in the same run, and the request
-       side needs no copy of it. Placement can still take the margin of the
-       request path. The block-level run with kept boundaries has not been
-       repeated since this change.
-   * - Migration timing
-     - ``mtc_migrate`` meets 2,500 ps with 281 ps to spare before placement
-       (``make synth MTC_UNIT=mtc_migrate``), with the cap's reservation at
-       the sweep, two demotions on the compressor and the sweep's dry page
-       table. The worst path runs from the ``comp_beat_i`` port through the
-       far write FIFO to ``comp_beat_ready_o``, an input-to-output path under
-       the unit's 40% port budget. Its slack was 307, 313, 281 and 303 ps in
-       four runs while only the sweep and the compressor grant changed, so
-       the mapping moves it by some 30 ps. In the last run the sweep's worst
-       path (``meta_rsp_i`` to its missed-page slots) had 677 ps and the dry
-       page table 697 ps. The unit has not been placed.
+   * - Unit timing
+     - Under the unit budgets, ``mtc_migrate`` (+140.3 ps), ``mtc_decomp``
+       (+173.2 ps), ``mtc_ctrl`` (+268.7 ps), ``mtc_comp`` (+413.6 ps) and
+       ``mtc_near_arb`` (+138.3 ps) meet 2,500 ps before placement (``make
+       synth MTC_UNIT=...``, the decoder's netlist timed again after its
+       start port got its own split). The compressor's loop from the page
+       buffer read data through the compare and the chain pick to the next
+       read address has never been timed with wires. A quick run with global
+       placement, on the compressor before its last changes, had put that
+       loop 1.5 ns short. Every figure of a unit is before placement with an
+       ideal clock, so the margin still has to carry the wires and buffers of
+       the layout.
    * - Dry page table
      - The sweep remembers at most 16 dry pages. Beyond that, the pages
        left out are compressed again on every turn that reaches them and
@@ -186,23 +189,6 @@ Open weaknesses
        literals of an open run into the output with its header patched later
        would avoid this, but needs the CRC to be advanced over the run's
        length when the header is known.
-   * - Compressor timing
-     - Every path of ``make synth MTC_UNIT=mtc_comp`` meets 2,500 ps before
-       placement, the worst with 538.5 ps to spare, from the finder's
-       ``cur_q`` to the page buffer read address (125,038 cells, 64
-       ``fakeregfile_128x64``). The ``flush_i`` paths to the finder's read
-       address failed by up to 68 ps, and by 180.4 ps in a run with only the
-       abort taken off the port, because the flush also gated the finder's
-       start. The finder now sees a flush only through the registered halt,
-       and the worst ``flush_i`` path has 674.5 ps. In an earlier run
-       the loop from the page buffer read data through the compare and the
-       chain pick to the next read address arrived at 1,558 ps (842 ps of
-       slack, from an OpenSTA query on that netlist), and the worst register
-       path had 691 ps. It was not queried on the new netlist. A quick run
-       outside the make targets with global placement, on the compressor
-       before these changes, had put that loop 1.5 ns short. The unit has not
-       been placed since, so that loop is the path to check first after
-       placement.
    * - Shared far slot handed out again
      - When two FAR entries name one slot and a demotion is given the slot
        between the two promotions' frees, the second free passes the
@@ -252,20 +238,6 @@ Open weaknesses
        sequence does not help it. Read at the top level with a metadata miss
        at 60 cycles of near and far latency, the last line of either stream
        returns 493 cycles after AR (``top_worst_streams``).
-   * - Decoder timing
-     - The decoder with four sequences a beat meets 2,500 ps at the ASAP7
-       RVT slow corner before placement, with 390 ps to spare and no failing
-       endpoint, ports included (``make synth MTC_UNIT=mtc_decomp``, 190,499
-       cells). The worst path is the stream CRC fold. The executor's plan
-       loop into the queue's head window has 442 ps. The setup and start
-       ports no longer reach the executor, and the parser's read of the
-       stream buffer has at least 749 ps. The parser alone (``make synth
-       MTC_UNIT=mtc_decomp_parser``, 28,809 cells) has no failing endpoint
-       either. Its fetch compares now read their own copy of the read word,
-       and its closest path is ``arrived_i`` to ``read_o``, port to port,
-       with 37.5 ps under the two port budgets. These figures are before
-       placement with an ideal clock, so the margin still has to carry the
-       wires and buffers of the layout.
    * - Bandwidth cap check
      - Job starts and ends cannot be seen at the ports, so at a write of
        ``BW_BURST`` under traffic the model of ``top_bw_cap_change`` keeps the
@@ -296,8 +268,8 @@ Open weaknesses
        in a burst than there are trackers, which no test reaches. With the
        former 4-deep queues, ``top_host_errors_back_to_back`` lost two write
        reports once the arbiter and lookup fixes of rows R7-1 and R7-2
-       moved its timing. The deeper queues have not been through
-       ``make synth``.
+       moved its timing. The deeper queues are in the netlists of the
+       current ``make synth`` runs.
    * - Host write buffer area
      - The write buffer (64 lines of data and strobes, 36,864 bits) sits
        on nine ``fakeregfile_64x64`` macros through the masked RAM wrapper,
@@ -305,43 +277,27 @@ Open weaknesses
        simulation. ``make synth MTC_UNIT=mtc_host`` places 25 such macros,
        nine for this buffer and sixteen for the two read banks. The buffer's
        own area and timing have not been read out of that run.
-   * - Tracker timing
-     - A new AR or AW is compared by page with every tracker of the other
-       kind in its handshake cycle, and its older transaction of the same
-       ID is found there too. Both are kept with the staged request, whose
-       registered line range is compared with the page matches in the
-       allocation cycle. A read follows its predecessor only until that one
-       starts its beats, because the beat builder sends one burst at a
-       time. The oldest ready read and the replayed lookups are picked a
-       cycle ahead, and the host port registers the replay once more before
-       it sends it. Forwarded lines are registered before they are counted
-       and written, and slot frees take effect a cycle late. A transaction
-       whose last hazard finishes in its allocation cycle looks up at once,
-       because the finished tracker drops its hazard flag in the cycle of
-       its done pulse. ``make synth MTC_UNIT=mtc_host SYNTH_HIERARCHICAL=1``
-       now meets 2,500 ps with no failing endpoint. Its worst path, with
-       +69.9 ps, goes from the read tracker state to the R beat builder. The
-       paths from ``fwd_i``, which failed by up to 239 ps before the
-       forwarded line was registered, are no longer among the 2,000 worst
-       endpoints, the last of which has +936.5 ps.
-   * - Metadata timing
-     - ``make synth MTC_UNIT=mtc_meta`` passes every path at 2,500 ps
-       before placement, the worst with 141.5 ps to spare (``host_req_i``
-       to the way RAM address pins). The port readys come from their own
-       copy of the round-robin grant and have 248.5 ps or more. Before that
-       copy, a request valid of one port failed to the ready of another by
-       up to 43.6 ps. The worst path that starts at a register has
-       383.4 ps (to the write enable of the flag register file). Stage 1 (tag compare, flag and lock
-       lookups, MSHR and victim matches and the decision) is not pipelined,
-       so the hit keeps its 6 cycles (``top_perf_hit_latency``). The paths that
-       failed in the first run of that target were the table entry address
-       (a ripple adder in stage 0 and in the write-back path), the fill
-       range check (a 30-bit subtract ahead of the digit sums), the failed
-       range merge after a final write-back B, and the layout adders fed
-       from ``cfg_i``. That run, with the flags already in register files,
-       measured 64,393 cells and a worst slack of -2,230 ps, and OpenSTA
-       run by hand on its netlist found -1,286 ps register to register.
-       Placement has not been run.
+   * - Stale read lookups
+     - A read that has heard the fill wake-up starting its own demand job
+       drops a lookup it sent before (design review row R8-6). No top-level
+       test reaches that case, and the host unit bench's random run drops
+       none, so the read side is checked only by the tracker's assertion
+       ``AbortedOnlyStale`` and by five dropped reads of ``meta_random_2``.
+       The ``host`` proof leaves out fill-job wake-ups, so it covers the
+       write side only.
+   * - Frames for waiting writes
+     - The flag that a host write waits for a frame reaches the migration
+       jobs two cycles after the metadata unit answered ``RetryNoFrame``, so
+       a frame freed in exactly that gap can still go to a read promotion,
+       once per write.
+   * - Decoder budget in the design review
+     - The review of the four-sequence planner reasons that four merged
+       sequences fill a 16-byte beat, so no page needs more than 256 planner
+       beats. A beat that starts with the tail of one sequence and then takes
+       three four-byte matches carries fewer than 16 bytes, so that figure
+       is not a bound. The 1,200-cycle bound for any stream is kept by the
+       tests (``top_far_malformed``, ``decomp_worst``, ``top_worst_streams``),
+       not by that argument.
    * - Review of the latest changes
      - Rows R4-1 to R4-9 and R5-1 to R5-12 of the design review cover the flag
        register files, the decoder start withdraw, the cap's reservation, the
@@ -362,7 +318,10 @@ Open weaknesses
        line reached a read tracker that had not taken its job (R7-2). That review
        did not test host requests that are still in flight when ``ENABLE`` is
        cleared for a planned reset. Their lookups can still start demand jobs
-       while ``ENABLE`` is clear.
+       while ``ENABLE`` is clear. Rows R8-1 to R8-8 come from a run of the
+       whole block at both sizes with the layout constraints. They found six
+       RTL faults and two faults of the constraints. All are fixed except the
+       second cause of R8-5 (see frames for waiting writes below).
    * - Allocator slot proof run time
      - The slot rule and the invariant on the watched slot's holders are
        proved unbounded by k-induction over 1 step with smtbmc bitwuzla, in
