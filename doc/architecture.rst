@@ -270,7 +270,11 @@ The lock table has one entry per job slot. The lookup that finds a page FAR
 operation and sends a ``job_start_t`` to the migration engine. On a miss the
 fill does this, so a cold far read does not pay for a second lookup. A lock
 entry is free only when the migration engine reports the matching job slot
-idle, which includes having no memory response still owed to it.
+idle, which includes having no memory response still owed to it. The host
+port's ``frame_wait`` flag also reaches stage 1, and while it is set a read
+(from its lookup or its fill) needs a second free entry. Without this, serve
+jobs under a steady stream of FAR reads can hold all four entries, the sweep
+never locks a page to demote and the waiting write times out.
 
 The pipeline is split over four modules. ``mtc_meta_arbiter`` is stage 0
 and holds the stage 1 register, ``mtc_meta_match`` compares the tags and

@@ -163,8 +163,12 @@ line of ``dv/tests.list``, a model is run by ``make model``, and a proof by
      - serious
      - A demand read that finds no frame runs as a serve job, and background
        traffic is aged into the near-port round robin so demotion keeps
-       freeing frames.
-     - ``top_full_near_far_reads``, ``top_far_serve``
+       freeing frames. While a write waits for a frame, reads are served
+       rather than promoted, background promotions take no frame, and a read
+       does not take the last free lock entry, so the sweep can start a
+       demotion.
+     - ``top_full_near_far_reads``, ``top_far_serve``,
+       ``top_full_near_write_far``
 
 Changed decoder, compressor and bandwidth cap
 ---------------------------------------------

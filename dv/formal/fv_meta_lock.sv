@@ -33,6 +33,7 @@ module fv_meta_lock
   logic                       job_abort;
   logic                       free_valid;
   logic [JobW-1:0]            free_job;
+  logic                       free_spare;
   logic                       background_full;
   logic [LockEntries-1:0]            valid;
   logic [LockEntries-1:0][PageW-1:0] page;
@@ -59,6 +60,7 @@ module fv_meta_lock
     .job_slot_free_i  (job_slot_free_i),
     .free_valid_o     (free_valid),
     .free_job_o       (free_job),
+    .free_spare_o     (free_spare),
     .background_full_o(background_full),
     .take_i           (take_i),
     .take_job_i       (free_job),
@@ -125,9 +127,22 @@ module fv_meta_lock
     end
   end
 
+  // Entries a job could take
+  logic [2:0] free_entries;
+
+  always_comb begin
+    free_entries = '0;
+    for (int job = 0; job < LockEntries; job++) begin
+      if (!valid[job] && job_slot_free_i[job]) free_entries = free_entries + 1'b1;
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_ni) begin
+      assert (free_spare == (free_entries >= 3'd2));
+      assert (free_valid == (free_entries != 3'd0));
+      if (free_valid) assert (!valid[free_job] && job_slot_free_i[free_job]);
       assert (page_locks <= 3'd1);
       assert (valid[watch_job_i] == held_q);
       if (take_i && free_job == watch_job_i) assert (!held_q);

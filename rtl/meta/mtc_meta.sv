@@ -35,6 +35,7 @@ module mtc_meta
 
     // frame supply, for writes that need a frame
     input logic frame_avail_i,
+    input logic frame_wait_i,
     input logic frame_freed_i,
 
     // resources released by a release command, to the delayed free path
@@ -159,6 +160,7 @@ module mtc_meta
       .job_start_o           (job_start_o),
       .job_slot_free_i       (job_slot_free_i),
       .frame_avail_i         (frame_avail_i),
+      .frame_wait_i          (frame_wait_i),
       .frame_freed_i         (frame_freed_i),
       .free_o                (free_o),
       .free_ready_i          (free_ready_i),

@@ -29,6 +29,7 @@ module mtc_meta_lock
     input  logic [Jobs-1:0] job_slot_free_i,
     output logic            free_valid_o,
     output logic [JobW-1:0] free_job_o,
+    output logic            free_spare_o,
     output logic            background_full_o,
 
     // updates from stage 1
@@ -65,6 +66,7 @@ module mtc_meta_lock
   // Lookups
   logic      [LockEntries-1:0]            page_match;
   logic      [     CountW-1:0]            background_count;
+  logic      [     CountW-1:0]            free_count;
 
   always_comb begin
     hit_o            = 1'b0;
@@ -73,6 +75,7 @@ module mtc_meta_lock
     free_valid_o     = 1'b0;
     free_job_o       = '0;
     background_count = '0;
+    free_count       = '0;
     for (int job = LockEntries - 1; job >= 0; job--) begin
       page_match[job] = valid_q[job] && (page_q[job] == page_i);
       if (page_match[job]) begin
@@ -85,6 +88,7 @@ module mtc_meta_lock
       if (!valid_q[job] && job_slot_free_i[job]) begin
         free_valid_o = 1'b1;
         free_job_o   = JobW'(job);
+        free_count   = free_count + 1'b1;
       end
       if (valid_q[job] && (kind_q[job] == JobDemote || kind_q[job] == JobPromoteBg)) begin
         background_count = background_count + 1'b1;
@@ -105,6 +109,7 @@ module mtc_meta_lock
 
   assign hit_kind_o        = kind_q[hit_entry];
   assign background_full_o = (32'(background_count) >= BackgroundLimit);
+  assign free_spare_o      = (free_count > CountW'(1));
   assign job_valid_o       = valid_q[job_entry] && (32'(job_i) < LockEntries);
   assign job_page_o        = page_q[job_entry];
   assign job_way_o         = way_q[job_entry];
@@ -148,6 +153,7 @@ module mtc_meta_lock
   `MTC_ASSERT(TakeFreeEntry, !(take_i && valid_q[take_entry]), clk_i, rst_ni)
   `MTC_ASSERT(TakeInTable, !(take_i && 32'(take_job_i) >= LockEntries), clk_i, rst_ni)
   `MTC_ASSERT(TakeFreeSlot, !(take_i && !job_slot_free_i[take_job_i]), clk_i, rst_ni)
+  `MTC_ASSERT(SpareIsFree, free_spare_o |-> free_valid_o, clk_i, rst_ni)
   `MTC_ASSERT(AbortNeedsLock, !(abort_i && !hit_o), clk_i, rst_ni)
 
   // Every lock stays, on its page, until its own release or a clear

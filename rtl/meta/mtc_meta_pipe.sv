@@ -34,6 +34,7 @@ module mtc_meta_pipe
     output job_start_t             job_start_o,
     input  logic        [Jobs-1:0] job_slot_free_i,
     input  logic                   frame_avail_i,
+    input  logic                   frame_wait_i,
     input  logic                   frame_freed_i,
     output alloc_free_t            free_o,
     input  logic                   free_ready_i,
@@ -187,6 +188,7 @@ module mtc_meta_pipe
   logic                                  lock_job_abort;
   logic                                  lock_free_valid;
   logic      [       JobW-1:0]           lock_free_job;
+  logic                                  lock_free_spare;
   logic                                  background_full;
   logic                                  lock_take;
   logic      [      PageW-1:0]           lock_take_page;
@@ -218,6 +220,7 @@ module mtc_meta_pipe
       .job_slot_free_i  (job_slot_free_i),
       .free_valid_o     (lock_free_valid),
       .free_job_o       (lock_free_job),
+      .free_spare_o     (lock_free_spare),
       .background_full_o(background_full),
       .take_i           (lock_take),
       .take_job_i       (lock_free_job),
@@ -286,6 +289,13 @@ module mtc_meta_pipe
           && wake_o.fill_tag == s1_q.req.tag)
       || (s1_q.req.op == MetaLookupWrite && wake_o.unlock_valid && wake_o.unlock_fail_writes
           && wake_o.unlock_page == page));
+
+  // While a host write waits for a frame, a demand read does not take the
+  // last free lock entry. Serve jobs could otherwise hold every entry, so the
+  // sweep would never lock a page to demote and no frame would be freed.
+  logic read_lock_ok;
+
+  assign read_lock_ok = lock_free_valid && (!frame_wait_i || lock_free_spare);
 
   // Decision
   meta_rsp_t  rsp_d;
@@ -398,7 +408,7 @@ module mtc_meta_pipe
                 job_kind  = (updated.state == PageFar) ? JobPromoteWrite : JobZeroFill;
               end
             end
-            if (wants_job && lock_free_valid) begin
+            if (wants_job && ((job_kind == JobPromoteRead) ? read_lock_ok : lock_free_valid)) begin
               lock_take             = 1'b1;
               lock_take_way         = victim_way;
               lock_take_kind        = job_kind;
@@ -526,7 +536,8 @@ module mtc_meta_pipe
                         rsp_d.reason = RetryLocked;
                       end else if (s1_q.req.op == MetaLookupWrite && !frame_avail_i) begin
                         rsp_d.reason = RetryNoFrame;
-                      end else if (!lock_free_valid) begin
+                      end else if ((s1_q.req.op == MetaLookupRead) ? !read_lock_ok
+                                   : !lock_free_valid) begin
                         rsp_d.reason = RetryNoLock;
                       end else begin
                         lock_take = 1'b1;
@@ -703,6 +714,9 @@ module mtc_meta_pipe
                 clk_i, rst_ni)
   end
 
+  `MTC_ASSERT(ReadLeavesLastLock,
+              !(lock_take && lock_take_kind == JobPromoteRead && frame_wait_i && !lock_free_spare),
+              clk_i, rst_ni)
   `MTC_ASSERT(FillNeverHits, !(s1_q.valid && s1_q.kind == PipeFill && hit), clk_i, rst_ni)
   `MTC_ASSERT(StaleHostLookup, host_stale_i |-> s1_host_lookup, clk_i, rst_ni)
   `MTC_ASSERT(StaleTakesNoLock, host_stale |-> !lock_take && !lock_abort && !job_start_d.valid,

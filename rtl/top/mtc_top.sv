@@ -336,6 +336,7 @@ module mtc_top
       .job_start_o     (job_start),
       .job_slot_free_i (job_slot_free),
       .frame_avail_i   (frame_avail),
+      .frame_wait_i    (frame_wait),
       .frame_freed_i   (frame_freed),
       .free_o          (meta_free),
       .free_ready_i    (meta_free_ready),

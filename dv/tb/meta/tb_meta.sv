@@ -42,6 +42,7 @@ module tb_meta;
   job_start_t  job_start;
   logic [Jobs-1:0] job_slot_free;
   logic        frame_avail;
+  logic        frame_wait;
   logic        frame_freed;
   alloc_free_t free_out;
   logic        free_ready;
@@ -68,6 +69,7 @@ module tb_meta;
     .job_start_o     (job_start),
     .job_slot_free_i (job_slot_free),
     .frame_avail_i   (frame_avail),
+    .frame_wait_i    (frame_wait),
     .frame_freed_i   (frame_freed),
     .free_o          (free_out),
     .free_ready_i    (free_ready),
@@ -354,6 +356,14 @@ module tb_meta;
     return -1;
   endfunction
 
+  // Lock entries a new job could take
+  function automatic int free_entries();
+    int count;
+    count = 0;
+    for (int job = 0; job < Jobs; job++) if (!locks[job].valid && job_slot_free[job]) count++;
+    return count;
+  endfunction
+
   function automatic meta_fields_t random_near();
     meta_fields_t fields;
     fields = '0;
@@ -474,6 +484,7 @@ module tb_meta;
   alloc_free_t frees_expected [$];
   int          err_count [err_code_e];
   int          retry_count [8];
+  int          read_held_back;
   int          dropped_count [2];
   bit          check_model = 1'b1;
 
@@ -566,8 +577,14 @@ module tb_meta;
                                      $sformatf("RetryLocked on unlocked page %0d", page));
             RetryNoFrame: expect_true(write && !frame_avail && (model.state == PageZero || model.state == PageFar),
                                       $sformatf("RetryNoFrame on page %0d", page));
-            RetryNoLock: expect_true((model.state == PageFar) || (write && model.state == PageZero),
-                                     $sformatf("RetryNoLock on page %0d", page));
+            RetryNoLock: begin
+              expect_true((model.state == PageFar) || (write && model.state == PageZero),
+                          $sformatf("RetryNoLock on page %0d", page));
+              // A read leaves the last entry while a write waits for a frame
+              expect_true(free_entries() == 0 || (!write && frame_wait && free_entries() == 1),
+                          $sformatf("RetryNoLock on page %0d with %0d free entries", page, free_entries()));
+              if (free_entries() != 0) read_held_back++;
+            end
             default: ;
           endcase
         end else begin
@@ -706,6 +723,8 @@ module tb_meta;
       model = gold.exists(page) ? gold[page] : '0;
       expect_true(!locks[job_start.job].valid && locked_job(page) < 0, $sformatf("job %0d on page %0d", job_start.job, page));
       expect_true(job_slot_free[job_start.job], "job takes a free slot");
+      expect_true(!(job_start.kind == JobPromoteRead && frame_wait && free_entries() < 2),
+                  $sformatf("read job on page %0d took the last free entry while a write waits", page));
       unique case (job_start.kind)
         JobPromoteRead, JobPromoteWrite, JobPromoteBg:
           expect_true(model.state == PageFar, $sformatf("promotion of non-FAR page %0d", page));
@@ -1584,6 +1603,7 @@ module tb_meta;
       if (count % 20000 == 10000) port_queue[2].push_back(make_req(MetaFlush, 0, 7));
 
       frame_avail = ($urandom_range(0, 15) != 0);
+      frame_wait = ($urandom_range(0, 3) == 0);
       frame_freed = ($urandom_range(0, 31) == 0);
       job_slot_free = ($urandom_range(0, 31) == 0) ? 4'($urandom()) : '1;
       tick();
@@ -1637,6 +1657,7 @@ module tb_meta;
              retry_count[RetryMiss], retry_count[RetryMshrFull], retry_count[RetrySetBusy], retry_count[RetryLocked],
              retry_count[RetryNoLock], retry_count[RetrySetPinned], retry_count[RetryNoFrame]);
     $display("random: host lookups dropped, %0d reads and %0d writes", dropped_count[0], dropped_count[1]);
+    $display("random: %0d reads held back from the last lock entry", read_held_back);
 
     // Progress: a unit that answers everything with a retry must not pass
     begin
@@ -1645,6 +1666,7 @@ module tb_meta;
       foreach (retry_count[reason]) retries += retry_count[reason];
       expect_true(near_ar_count > 0, "fills reached the near tier");
       expect_true(job_log.size() > 0, "lookups started jobs");
+      expect_true(read_held_back > 0, "reads were held back for a waiting write");
       expect_true(answered[0] - retries >= answered[0] / 2, "most host lookups completed");
     end
   endtask
@@ -1660,6 +1682,7 @@ module tb_meta;
     set_config(4 * CacheSets);
     job_slot_free = '1;
     frame_avail = 1'b1;
+    frame_wait = 1'b0;
     free_ready = 1'b1;
     reset_unit();
     tick();
