@@ -246,8 +246,9 @@ demotion (nothing is committed and the page stays NEAR with its frame).
 A host write waits for a frame from its first answer of no free frame until
 its lookup ends. Meanwhile a host read of a FAR page starts its job only when
 at least two lock entries are free. Otherwise it is answered Retry for no free
-lock entry and looks the page up again at the next unlock, so the last entry
-is left to the write and to a demotion that can free a frame for it.
+lock entry and looks the page up again at the next unlock (or after
+``RETRY_BACKSTOP``), so the last entry is left to the write and to a demotion
+that can free a frame for it.
 
 .. list-table:: Jobs
    :header-rows: 1
