@@ -904,13 +904,14 @@ its fix. The constraint cases were checked by timing runs.
        by a demotion is taken by a read promotion, so the write answers
        SLVERR with ``CAPACITY`` after 65,544 cycles.
      - serious
-     - Fixed in part: while a write waits for a frame, reads of FAR pages
-       are served rather than promoted and a background promotion takes no
+     - Fixed: while a write waits for a frame, reads of FAR pages are
+       served rather than promoted and a background promotion takes no
        frame, so the next frame freed goes to the write. Under the same
-       reads the sweep can still find no free lock entry for a demotion, and
-       then no frame is freed at all (known issues).
-     - ``top_full_near_write_far`` seeds 1 to 3 and
-       ``top_full_near_write_during_reads`` (pass), seed 4 (fails, known)
+       reads the serve jobs held every lock entry, so the sweep could not
+       lock a page to demote (seed 4 showed no demotion at all). A read now
+       leaves the last free lock entry while a write waits.
+     - ``top_full_near_write_far`` seeds 1 to 4 and
+       ``top_full_near_write_during_reads`` (pass)
    * - R8-6
      - A 64-line write to a FAR page whose promotion's first frame write
        answers SLVERR, with ``RETRY_BACKSTOP`` of 1 to 3. The write answers

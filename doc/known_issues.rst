@@ -289,7 +289,15 @@ Open weaknesses
      - The flag that a host write waits for a frame reaches the migration
        jobs two cycles after the metadata unit answered ``RetryNoFrame``, so
        a frame freed in exactly that gap can still go to a read promotion,
-       once per write.
+       once per write. While a write waits, reads of FAR pages get three
+       lock entries instead of four (about 380 cycles a read against 330 in
+       ``top_full_near_write_far``), and a read held back waits for a job to
+       end. The specification sets no bound on that wait and no test
+       measures its worst case. Back-to-back waiting writes can keep the
+       flag up for longer than one ``WRITE_WAIT_TIMEOUT``. The write itself
+       waits about one sweep turn (about 11,000 cycles there), and a
+       demotion whose far class is full frees no frame, so the write can
+       still time out then. No test reaches that case.
    * - Decoder budget in the design review
      - The review of the four-sequence planner reasons that four merged
        sequences fill a 16-byte beat, so no page needs more than 256 planner
@@ -320,8 +328,7 @@ Open weaknesses
        cleared for a planned reset. Their lookups can still start demand jobs
        while ``ENABLE`` is clear. Rows R8-1 to R8-8 come from a run of the
        whole block at both sizes with the layout constraints. They found six
-       RTL faults and two faults of the constraints. All are fixed except the
-       second cause of R8-5 (see frames for waiting writes below).
+       RTL faults and two faults of the constraints, all fixed.
    * - Allocator slot proof run time
      - The slot rule and the invariant on the watched slot's holders are
        proved unbounded by k-induction over 1 step with smtbmc bitwuzla, in
