@@ -32,9 +32,30 @@ module mtc_meta_ranges
   logic [FailedRanges-1:0][BlockW-1:0] first_q;
   logic [FailedRanges-1:0][BlockW-1:0] last_q;
 
+  localparam int unsigned CompareW = 2 ** $clog2(BlockW);
+
+  // The membership compares sit on the fill and write-back paths, and the
+  // flow maps a plain magnitude compare to a ripple chain of one cell a bit,
+  // so we build it as a tree of greater and less flags, log2 levels deep
+  function automatic logic greater(input logic [BlockW-1:0] left, input logic [BlockW-1:0] right);
+    logic [CompareW-1:0] above_bits;
+    logic [CompareW-1:0] below_bits;
+    above_bits             = '0;
+    below_bits             = '0;
+    above_bits[BlockW-1:0] = left & ~right;
+    below_bits[BlockW-1:0] = ~left & right;
+    for (int span = 1; span < CompareW; span = span * 2) begin
+      for (int low = 0; low + span < CompareW; low = low + 2 * span) begin
+        above_bits[low] = above_bits[low+span] || (!below_bits[low+span] && above_bits[low]);
+        below_bits[low] = below_bits[low+span] || (!above_bits[low+span] && below_bits[low]);
+      end
+    end
+    return above_bits[0];
+  endfunction
+
   function automatic logic covers(input logic valid, input logic [BlockW-1:0] first,
                                   input logic [BlockW-1:0] last, input logic [BlockW-1:0] block);
-    return valid && block >= first && block <= last;
+    return valid && !greater(first, block) && !greater(block, last);
   endfunction
 
   // Queries
