@@ -134,13 +134,13 @@ exist for them, so an RTL change is needed before these units are laid out.
        the near response path leaves it no more (its routed run has
        +103.1 ps on that path).
    * - ``mtc_host``, write tracker allocation to ``meta_req_o``, -117.0 ps,
-       and ``mtc_meta``, ``host_req_i`` to the way RAM address, -109.7 ps
+       and ``mtc_meta``, ``host_req_i`` to the way RAM address, -42.4 ps
      - The host request to the metadata unit runs from the write
        allocation through the request mux into the set index and the
        address pins of 16 way RAMs. The two units need about 1,350 ps and
-       1,360 ps of it, against 1,250 ps each, and before placement one
+       1,290 ps of it, against 1,250 ps each, and before placement one
        unbuffered gate drives the 16 macros.
-   * - ``mtc_meta``, ``near_rsp_i`` to the MSHR state, -113.6 ps
+   * - ``mtc_meta``, ``near_rsp_i`` to the MSHR state, -69.1 ps
      - A near B frees a victim slot in ``u_victim``, which unparks an MSHR
        through the pipeline. Before placement the response bit passes five
        buffers (260 ps) before the logic. The same path had -1.0 ps in the
@@ -390,35 +390,36 @@ Not run
    * - Item
      - Reason
    * - ``make pnr``
-     - The block is far past 40,000 cells, so the layout is run unit by unit.
-       ``mtc_near_arb`` (RTL before the fix of row R7-1, 6,609 cells, a
-       93 um die with its pins on M4 to M7) was routed to the end with every
-       net routed and no router violation. It met setup at WC (+33.3 ps)
-       and BC, and hold at WC (+13.9 ps), but missed hold at BC by 0.8 ps,
-       because the flow repaired hold with no margin. With 20 ps of hold
-       margin the second attempt meets setup (+9.3 ps at WC) and hold
-       (+16.4 ps at BC) with every net routed and no router violation. The
-       arbiter has changed since by one term of its cut-in flag (row R7-1),
-       which has not been laid out. The full-size ``mtc_comp`` met setup after CTS (+0.1 ps
-       at WC after repair), but hold at BC failed on the write data pins of
-       the page buffer's register files (-725 ps before repair, -238.9 ps
-       after 991 hold buffers), and the buffers could not be legalized
-       around the macros (DPL-0036), so CTS ended with an error and its
-       chain loop has not been timed with wires. ``mtc_alloc``,
-       ``mtc_host``, ``mtc_meta``, ``mtc_decomp``, ``mtc_migrate`` and
-       ``mtc_ctrl`` have not been placed at full size, and no unit has been
-       laid out at the reduced configuration, because each run takes one to
-       several hours on the build machine and at most two run at once.
+     - The block is far past 40,000 cells, so the layout is run unit by unit
+       from one config and SDC. ``mtc_near_arb`` (current RTL, 9,179 cells
+       placed on a 93 um die with its pins on M4 to M7) was routed to the
+       end with every net routed and no router violation, and meets setup
+       (+12.4 ps at WC), hold (+17.8 ps at BC), recovery and removal at
+       both corners. The full-size ``mtc_ctrl`` (twice) and ``mtc_migrate``
+       stopped in CTS, because hold repair reached the flow's buffer limit
+       (RSZ-0060) with 6,163 and 12,624 endpoints still short by up to
+       55.2 ps and 57.7 ps. On a boundary between units both minimum delays
+       are 0, so the receiving unit has to cover the flop's hold time, the
+       50 ps clock uncertainty and the 20 ps repair margin on every path from
+       an input port, which is more buffering than the repair will insert in
+       a unit with thousands of input bits. Moving part of that onto the
+       driver's outputs, or counting the uncertainty once per boundary, has
+       to be decided and run. The full-size ``mtc_comp`` CTS from the
+       earlier constraints failed on hold at the write data pins of the page
+       buffer's register files (-238.9 ps after 991 hold buffers, which could
+       not be legalized around the macros, DPL-0036) and was not run again.
+       ``mtc_alloc``, ``mtc_host``, ``mtc_meta`` and ``mtc_decomp`` have not
+       been placed at full size, and no unit has been laid out at the reduced
+       configuration.
    * - Gate-level simulation (``make gates``)
-     - ``make gates`` passed on the whole-block netlist of the README
-       (844,431 cells), synthesized from the RTL before the size parameters
-       and the last review fixes. The reset check passed in Icarus, failed
-       with the reset pin held at X as it must, and the host test passed in
-       Verilator (392 checks in 370 cycles). A copy of the rewritten netlist
-       with the AND of bit 100 of the read data made a NAND failed the host
-       test with 6 errors, as it must. The current RTL has
-       not been synthesized, so neither check has run on a netlist of it.
-       The unit reset checks passed on earlier netlists of
-       ``mtc_near_arb``, ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc``
-       (``make gates MTC_UNIT=...``) and failed on each with the reset pin
-       held at X, as they must.
+     - ``make gates`` passed on the first whole-block netlist of this round
+       (864,404 cells, RTL with the arbiter fix of design review row R8-1
+       but before the fixes of rows R8-2 to R8-6). The reset check passed
+       in Icarus, failed with the reset pin held at X as it must, and the
+       host test passed in Verilator (392 checks in 370 cycles). The planted
+       NAND fault was run on an earlier netlist and failed the host test as
+       it must. No gate-level check has run on a netlist of the current RTL.
+       The unit reset checks passed on earlier netlists of ``mtc_near_arb``,
+       ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc`` (``make gates
+       MTC_UNIT=...``) and failed on each with the reset pin held at X, as
+       they must.
