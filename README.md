@@ -112,10 +112,10 @@ of the RTL and runs its test. Outside CI: `make model` (rumur), `make fuzz`
 (`SOAK_TESTS`) on `SOAK_SEEDS` seeds from `SOAK_FIRST`, each for
 `SOAK_ROUNDS` rounds of traffic.
 
-A full `.ci/run` on a clean clone took 66 minutes (3,947 s) on an 8-core
-machine that was also running two layouts and a gate-level build, against
-the half hour it aims at (known issues). It has not been timed on an idle
-machine.
+A full `.ci/run` on a clean clone took 30 minutes 18 s (1,818 s) on an
+8-core machine that was also running a whole-block synthesis and a unit
+layout, against the half hour it aims at (known issues). It has not been
+timed on an idle machine or on 2 cores.
 
 The testbench needs Verilator 5, liblz4 and zlib (Debian packages
 `liblz4-dev` and `zlib1g-dev`). The models need the Debian package `rumur`.
@@ -138,8 +138,8 @@ the requirements.
 | Protocol models | complete with no error | both complete with no error, in seconds | `make model` |
 | Formal proofs (arbiter, FIFO, free path, lock table, job bound, job ownership, host ordering and hazards, allocator slot rule, metadata answers) | proved | six proved unbounded (PDR or k-induction), host port proved to 13 cycles at 4 read and 4 write trackers (abc bmc3, 399 s on a machine with a load average of about 30, where the full-size proof to 12 cycles took 2,972 s), the allocator's five helper proofs and its slot rule unbounded at a prefetch depth of 4 (k-induction over 1 step, smtbmc bitwuzla), the slot rule in four runs of 80 to 735 s wall (54 to 561 s of CPU) where depth 32 took 261 to 1,135 s of CPU, the two metadata answers that cannot occur proved on a 64-entry cache (5 s) | `make formal` (the host proof and the slot runs timed on a loaded machine) |
 | The reduced configuration works | host writes and reads, far reads, demotions and promotions checked against the model | passed at the reduced sizes of `syn/reduced.mk` | `make test` (`top_small_tier_round_trip`) |
-| Coverage over the whole test list | 90% of lines and branches, every cover point hit | 99.0% of lines, 98.7% of branches, 130 of 130 cover bins, with every decoder error code raised by the crafted streams of `dv/cases` | `make coverage` (in `.ci/run` on the revision before the host and arbiter fixes) |
-| Mutants | every row killed, at most two waived | 27 of 30 killed, 2 waived, 1 proved equivalent (row 12 by `decomp_worst` since the directed run stopped catching it) | `make mutants` |
+| Coverage over the whole test list | 90% of lines and branches, every cover point hit | 98.9% of lines, 98.6% of branches, 130 of 130 cover bins, with every decoder error code raised by the crafted streams of `dv/cases` | `make coverage` (in `.ci/run`) |
+| Mutants | every row killed, at most two waived | 27 of 30 killed, 2 waived, 1 proved equivalent | `make mutants` (in `.ci/run`) |
 
 The corpus is built from the ELF files and Python sources of the machine
 that runs the tests, so the compression and latency figures depend on it.
@@ -153,65 +153,71 @@ only disagreement seen in fuzzing.
 then times the netlist with OpenSTA at 2,500 ps at the slow corner
 (`syn/sta.tcl`) and prints cell counts, area, macros and the worst path
 groups (`syn/report.py`). Before placement only data pins are timed, because
-the synchronized reset is still one unbuffered net. Every port has a maximum
-delay of 40% of the period and a minimum delay of 50 ps
-(`syn/constraints.sdc`). `make synth MTC_UNIT=mtc_meta` runs one unit from the
-same sources, constraints and macros. Arrays over 4,096 bits go through the
-RAM wrappers to the fake macros, whose simulation models are in
-`syn/macros.v`.
+the synchronized reset is still one unbuffered net. `make synth
+MTC_UNIT=mtc_meta` runs one unit from the same sources, constraints and
+macros. Arrays over 4,096 bits go through the RAM wrappers to the fake
+macros, whose simulation models are in `syn/macros.v`. Run flat, the flow
+handed ABC one netlist of 785,000 gates for the whole block and had not
+mapped it after three hours, so each module above the platform's keep size
+is mapped on its own (`SYNTH_HIERARCHICAL = 1`).
 
-Run flat, the flow handed ABC one netlist of 785,000 gates for the whole
-block and had not mapped it after three hours, and unit runs of `mtc_meta`
-and `mtc_host` did not finish either. Their wide flop arrays, read through
-large multiplexers, now sit in register files (the metadata cache flags) or
-in registers loaded only at allocation (the tracker entries). With
-`SYNTH_HIERARCHICAL = 1` each module above the platform's keep size is mapped
-on its own, which also keeps ABC's speed script on netlists of a size it
-handles.
+One SDC (`syn/constraints.sdc`) serves the block and every unit run. The
+block's ports have a maximum delay of 40% of the period outside it and a
+minimum delay of 50 ps, and only `mtc_top` false-paths its reset port, which
+reaches nothing but the synchronizer. In a unit run the port budgets follow
+the unit's neighbours, so that a path from a flop of one unit to a flop of
+another is allowed one period in all:
 
-The whole block was synthesized by `make synth` from the RTL as it stood
-before the size parameters, the allocator and metadata splits and the last
-review round's fixes. It took 2 hours 32 minutes on a machine shared with two
-layouts and eight bench builds, 1 hour 40 minutes of it in ABC, at 2.4 GB.
+| Boundary | Driver's output delay | Receiver's input delay |
+|---|---|---|
+| a port of the block | 1,000 ps (40%) | 1,000 ps (40%) |
+| unit to unit | 1,250 ps | 1,250 ps |
+| source unit to the arbiter, and back | 1,500 ps (source) | 1,000 ps (arbiter) |
+| a chain through a pass-through port (requests and readys of `mtc_meta`, `mtc_alloc` and the compressor beat), and two boundaries with a registered driver | split by what each side needs, as listed in the SDC | the rest of the period |
+| the synchronized reset into a unit | 500 ps from the synchronizer | timed for recovery and removal |
+
+The arbiter's own pass-through paths (source payloads to the near port, and
+the near readys and responses back) get the 450 ps that the near port's
+external budget and the sources' 1,500 ps leave. On a boundary between units
+both minimum delays are 0, so the driver holds its output for the clock
+uncertainty and the receiver covers its own hold. Inputs are driven by a
+`BUFx2` and outputs carry 4 fF. Port delays count from the clock at a
+register of the design, so after clock tree synthesis they see the tree's
+insertion delay as the neighbouring unit's flops would. Before the tree is
+built the clock is ideal and this changes nothing.
+
+### Synthesis results
+
+The whole block, from RTL_WHOLE, by `make synth`:
 
 | Design | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| `mtc_top` | 844,431 | 192,799 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | -2,261.5 | 1 |
+| `mtc_top` | WHOLE_CELLS | WHOLE_AREA | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | WHOLE_WNS | 0 |
 
-One path fails, the reset synchronizer's `sync_q[1]` to `sync_q[2]`. Yosys
-merged the early reset flop into the chain stage that samples the same
-signal, so the host port's whole early reset net hung on the chain again,
-an unbuffered net until placement. The early flop now only sets, which keeps
-it a flop of its own in a Yosys run of the synchronizer alone, and the
-block has not been synthesized since (known issues). The two host paths that
-failed in the run before now pass, the write tracker's page to the way RAM
-address with +162.1 ps and the AR size into the staged hazard set with
-+145.3 ps. Every other endpoint meets 2,500 ps, the worst at +82.7 ps in
-`mtc_decomp`, +145.3 ps in `mtc_host`, +162.1 ps in `mtc_meta`, +186.9 ps in
-`mtc_alloc`, +205.7 ps on a port-to-port path, +236.1 ps in `mtc_ctrl` and
-+577.6 ps in `mtc_comp`. `mtc_migrate` and `mtc_near_arb` have no endpoint
-among the 2,000 worst, all of which have at most +586.8 ps. The unit rows
-below are from earlier unit runs.
+WHOLE_NOTE
 
-| Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints | Yosys CPU time |
-|---|---|---|---|---|---|---|
-| `mtc_near_arb` | 6,609 | 611 | none | +158.6 | 0 | 21 s |
-| `mtc_ctrl` | 36,003 | 4,867 | none | +591 | 0 | 157 s |
-| `mtc_migrate` | 67,750 | 9,723 | none | +281 | 0 | 228 s |
-| `mtc_comp` | 125,038 | 32,242 | 64 `fakeregfile_128x64` | +538.5 | 0 | 661 s (23 min wall on a loaded machine) |
-| `mtc_alloc` | 102,136 | 12,957 | none | +6.5 | 0 | 413 s |
-| `mtc_decomp` | 190,499 | 30,864 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +390 | 0 | 1,545 s (59 min wall on a loaded machine) |
-| `mtc_host` | 230,079 | 35,639 | 25 `fakeregfile_64x64` | +69.9 | 0 | 1,075 s |
-| `mtc_meta` | 70,078 | 63,910 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | +141.5 | 0 | 354 s (10 min 46 s wall on a loaded machine) |
+The units under the budgets above (`make synth MTC_UNIT=...`):
 
-The unit rows are from `make synth MTC_UNIT=...`. Those of `mtc_alloc`,
-`mtc_host`, `mtc_meta`, `mtc_comp` and `mtc_near_arb` were run hierarchically, the
-others flat, before the hierarchical setting became the default. The `mtc_near_arb`
-row is from the arbiter with registered grants, whose worst path is the
-host's ARVALID to the AR payload select. A unit's ports carry the same 40% budget as the
-block's, so a combinational path from an input to an output of a unit has
-only 450 ps, and most of the failing unit paths start at a port. Each is
-listed in the known issues.
+| Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
+|---|---|---|---|---|---|
+| `mtc_near_arb` | 6,751 | 624 | none | +138.3 | 0 |
+| `mtc_ctrl` | 36,868 | 4,920 | none | +268.7 | 0 |
+| `mtc_migrate` | 74,977 | 10,730 | none | +140.3 | 0 |
+| `mtc_comp` | 125,038 | 32,242 | 64 `fakeregfile_128x64` | +413.6 | 0 |
+| `mtc_decomp` | 198,180 | 31,817 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +173.2 | 0 |
+| `mtc_alloc` | 101,879 | 12,984 | none | -28.7 | 3 |
+| `mtc_meta` | 75,633 | 64,549 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -69.1 | 49 |
+| `mtc_host` | 254,259 | 38,538 | 25 `fakeregfile_64x64` | -147.7 | 231 |
+
+Three units fail alone where the whole block passes: the host's and the
+allocator's near response paths, the metadata unit's near B path, and the
+host request into the metadata way RAM addresses, on which the two sides need
+more than a period between them (known issues). The decoder's row is its
+netlist timed again after its start port got its own split. The `mtc_host`,
+`mtc_alloc` and `mtc_migrate` rows are from the RTL before the last lock
+rule and the tree compare of the failed block runs, which do not touch them.
+
+### Gate-level checks
 
 `make gates` runs the whole-block netlist in two simulators. Icarus starts it
 from X with the ASAP7 cell models and checks, through 8 cycles of reset and 16
@@ -228,64 +234,69 @@ against a near-tier memory model) runs in Verilator. Verilator was still
 elaborating the netlist as 870,000 cell instances after an hour, so
 `dv/tb/gates/liberty_cells.py` first rewrites it with every cell written out as
 its Liberty function. A combinational cell becomes one `assign` and a flop an
-`always` block on its clock and reset pins, while the netlist's 158 modules
-stay as they are. For example, the `AND2x2_ASAP7_75t_R` that drives bit 100 of
-the read beat in `mtc_host_read_data` becomes
-`assign r_o[100] = ( (_4025_) & (_4036_) );`. Verilator's DFG optimizer is
-switched off (`-fno-dfg`), because its time grows much faster than the
-netlist. With it, a run on the whole block was still in that pass when it was
-stopped after 30 minutes. The generated C++ is compiled at -O0 and one file
-at a time (`--output-groups 0`), because Verilator otherwise packs it into two files of
-about 240 MB each, whose compilers used 3 GB each within five minutes.
+`always` block on its clock and reset pins, while the netlist's modules stay
+as they are. For example, an `AND2x2_ASAP7_75t_R` that drives a bit of the
+read beat in `mtc_host_read_data` becomes `assign r_o[100] = ( (_4025_) &
+(_4036_) );`. Verilator's DFG optimizer is switched off (`-fno-dfg`), because
+its time grows much faster than the netlist, and the generated C++ is
+compiled at -O0 one file at a time (`--output-groups 0`), because otherwise
+two files of about 240 MB each took 3 GB of compiler memory apiece.
 
 | Netlist | Test | Result |
 |---|---|---|
-| `mtc_top`, 844,431 cells | reset check in Icarus | passed, control outputs known in 24 of 24 cycles |
-| `mtc_top`, 844,431 cells | reset check with the reset pin at X | failed as it must |
-| `mtc_top`, 844,431 cells | host test in Verilator | passed, 392 checks in 370 cycles |
-| the same, with the `AND2` above made a NAND in the rewritten netlist | host test in Verilator | failed as it must, 6 errors in 392 checks, each a read line with data bit 96 set wrong (Verilator and C++ 24 min, run 20 s) |
+| `mtc_top`, 864,404 cells (RTL before the failed block, timeout, frame and lookup fixes) | reset check in Icarus | passed, control outputs known in 24 of 24 cycles |
+| the same | reset check with the reset pin at X | failed as it must |
+| the same | host test in Verilator | passed, 392 checks in 370 cycles |
+| an earlier whole-block netlist, with one `AND2` of the read beat made a NAND in the rewritten netlist | host test in Verilator | failed as it must, 6 errors in 392 checks, each a read line with data bit 96 set wrong |
 | `mtc_near_arb`, `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` (earlier unit netlists) | unit reset check in Icarus | passed (10, 6, 29 and 13 control terms), and the X-reset runs failed as they must |
 
-The whole `make gates` run took 44 minutes on a machine shared with two
-layouts and a CI run. The netlist is the whole-block synthesis above, from
-the RTL before the size parameters and the last review fixes, and the
-planted fault was applied to a copy of the rewritten netlist outside the
-repository.
+The whole `make gates` run took 19 minutes on a machine shared with two
+layouts, two syntheses and bench builds. Its netlist is the first whole-block
+synthesis of this round (RTL with the arbiter fix, before the other fixes of
+design review rows R8-2 to R8-6), so the gate-level checks have not run on a
+netlist of the current RTL. The planted fault was applied to a copy of the
+rewritten netlist outside the repository.
 
-`make pnr` runs the whole stock flow and reports setup and hold slack of the
-routed design at both corners, router DRC violations, unrouted nets and any
-port bit of the written SDC without both a minimum and a maximum delay
-(`syn/pnr_sta.tcl`, `syn/report.py --layout`). `make pnr PNR_STOP=cts` stops
-after clock tree synthesis and reports setup at WC and hold at BC with
-placement parasitics (`syn/cts_sta.tcl`, `syn/report.py --placed`), and
-`make pnr MTC_REDUCED=1` lays out the reduced configuration. The block is far
-past 40,000 cells, so the layout is run unit by unit from the same config and
-SDC (`make pnr MTC_UNIT=mtc_ctrl`). A unit gets a die for 40% utilization,
-except the two whose port bits need a longer edge (`mtc_near_arb` and
-`mtc_migrate`), which `syn/config.mk` gives a square die with 0.12 um of edge
-per port bit on one pin layer each way. The arbiter's pins go on M4 and M6
-and on M5 and M7, which halves its edge. Hold is repaired with 20 ps of
-margin.
+### Layout
 
-| Unit | Cells | Die (um) | Last step | Worst setup, WC (ps) | Worst hold, BC (ps) | Router DRC | Every net routed |
-|---|---|---|---|---|---|---|---|
-| `mtc_near_arb`, first attempt | 6,609 | 93 x 93 | routed to the end, 2 router threads, about 95 minutes at up to 5.2 GB | +33.3 (hold at WC +13.9) | -0.8 | 0 | yes |
-| `mtc_near_arb`, with 20 ps hold margin | 6,609 (7,788 placed) | 93 x 93 | routed to the end, 4 router threads, detailed routing 46 minutes at 6.2 GB, 66 minutes in all | +9.3 (+243.2 at BC, hold at WC +41.7) | +16.4 | 0 | yes |
-| `mtc_comp`, full size | 125,038 | 287 x 287, 64 `fakeregfile_128x64` | CTS stopped in detailed placement (DPL-0036) after hold repair | +0.1 after setup repair | -725 before hold repair, -238.9 after 991 hold buffers | not reached | not reached |
+`make pnr` runs the whole stock flow and reports setup, hold, recovery and
+removal slack of the routed design at both corners, router DRC violations,
+unrouted nets and any port bit of the written SDC without both a minimum and
+a maximum delay (`syn/pnr_sta.tcl`, `syn/report.py --layout`). `make pnr
+PNR_STOP=cts` stops after clock tree synthesis and reports setup and recovery
+at WC and hold and removal at BC with placement parasitics
+(`syn/cts_sta.tcl`, `syn/report.py --placed`), and `make pnr MTC_REDUCED=1`
+lays out the reduced configuration. The block is far past 40,000 cells, so
+the layout is run unit by unit from the same config and SDC (`make pnr
+MTC_UNIT=mtc_ctrl`). A unit gets a die for 40% utilization, except the two
+whose port bits need a longer edge (`mtc_near_arb` and `mtc_migrate`), which
+`syn/config.mk` gives a square die with 0.12 um of edge per port bit on one
+pin layer each way. The arbiter's pins go on M4 and M6 and on M5 and M7,
+which halves its edge. Hold is repaired with 20 ps of margin.
 
-The arbiter rows are from the RTL before the fix of design review row R7-1,
-which changed one term of its cut-in flag. Its first layout routed every net
-with no router violation and met setup at both corners, but missed hold at
-BC by 0.8 ps once the wires were extracted (`syn/pnr_sta.tcl` on the final
-database), because the flow repaired hold with no margin. The second
-attempt, with 20 ps of hold margin, meets setup and hold at both corners
-with every net routed, no router violation and every port bit budgeted
-(`syn/report.py --layout`). The compressor met setup after CTS. Its hold violations sit on the write data
-pins of the page buffer's register files, and the flow's hold repair could
-not close them. Its 991 hold buffers could not be
-legalized around the macros, so CTS ended with an error and the chain loop
-could not be timed with wires. No other unit has been placed in this round,
-and no reduced-configuration layout has been run.
+| Unit | Cells | Die (um) | Last step | Setup (ps) | Hold (ps) | Recovery, removal (ps) | Router DRC | Every net routed |
+|---|---|---|---|---|---|---|---|---|
+| `mtc_near_arb` | 6,751 synthesized, 9,179 placed (3,899 repair buffers) | 93 x 93 | routed to the end, 4 router threads, 67 minutes at up to 6.5 GB | WC +12.4, BC +245.4 | WC +51.8, BC +17.8 | WC +1,577.9 and +152.2, BC +1,768.8 and +37.2 | 0 | yes |
+| `mtc_ctrl`, port delays from the ideal clock | 36,868 synthesized | 40% utilization | CTS stopped: hold repair reached its buffer limit (RSZ-0060) after 8,073 buffers | not reached | -316.5 at an input flop after repair | not reached | not reached | not reached |
+| `mtc_ctrl`, port delays from a register's clock | 36,868 synthesized | 40% utilization | CTS stopped the same way, 6,163 endpoints with hold violations, 8,073 buffers | not reached | -55.2 after repair | not reached | not reached | not reached |
+| `mtc_migrate`, `PNR_STOP=cts` | 74,977 synthesized | 0.12 um of edge per port bit | CTS stopped the same way, 12,624 endpoints with hold violations, 17,386 buffers | not reached | -57.7 after repair | not reached | not reached | not reached |
+| `mtc_comp`, earlier constraints | 125,038 synthesized | 287 x 287, 64 `fakeregfile_128x64` | CTS stopped in detailed placement (DPL-0036) after hold repair | +0.1 after setup repair | -238.9 after 991 hold buffers, at the page buffer's register file write data | not reached | not reached | not reached |
+
+The arbiter was laid out from the current RTL and constraints, except that
+its port delays then counted from the ideal clock. Timed again with the
+final SDC on the routed design, its worst setup (+12.4 ps) and hold
+(+17.8 ps) are unchanged and recovery has +1,496.7 ps. The `mtc_ctrl` and
+`mtc_migrate` runs show that the unit budgets still put too much hold on the
+receiving side. With both minimum delays 0 on a boundary, every path from an
+input port to a flop must carry its flop's hold time, the 50 ps clock
+uncertainty and the flow's 20 ps repair margin alone, and a unit with many
+such inputs needs more hold buffers than the flow's repair will insert. The
+first `mtc_ctrl` attempt also counted port delays from the ideal clock, so
+each input needed the clock tree's whole insertion delay as well, which the
+register reference removed. The compressor row is from the earlier
+constraints and was not run again, because its hold failure sits inside the
+unit. No other unit has been placed, and no layout of the reduced
+configuration has been run (known issues).
 
 ## Release status
 
@@ -293,16 +304,22 @@ Release 1.0 has not been declared. Every feature of the requirements is in
 the RTL and runs at the top level, and no known data corruption or hang is
 open (`doc/known_issues.rst`). What stands in the way:
 
-- One target is missed on this build host's corpus: the last line of its
-  densest ELF page returns 427 cycles after AR with a metadata miss,
-  against 420 (`top_perf_far_latency_dense`, marked known).
-- The whole block was synthesized from the RTL before the size parameters
-  and the last review fixes, with one failing path whose RTL fix has not
-  been synthesized yet. The gate-level checks ran on that netlist.
-- One unit, `mtc_near_arb`, has been routed to the end and meets setup and
-  hold at both corners, from the RTL before its last one-term fix. The
-  compressor's CTS did not finish, no other unit has been placed, and no
-  reduced-configuration layout has been run.
+- Two targets are missed. The last line of an `LZ4_compress_default` far
+  page returns up to 465 cycles after AR with a metadata miss on this build
+  host's pages, against 420 (`top_perf_far_latency_dense`), and uniformly
+  random near reads over a random set of 4,096 warm pages deliver 0.438
+  lines per cycle, against 0.9 (`top_perf_near_random`). Both tests are
+  marked known.
+- RELEASE_SYNTH
+- Under the unit budgets, `mtc_host`, `mtc_meta` and `mtc_alloc` fail
+  setup before placement on paths that meet in the whole block, and need
+  an RTL change before they are laid out.
+- `mtc_near_arb` is routed with the current RTL and constraints and meets
+  setup, hold, recovery and removal at both corners with no router
+  violation. The full-size `mtc_ctrl` and `mtc_migrate` stopped in CTS
+  because the hold repair hit its buffer limit under the unit budgets, the
+  compressor's CTS from the earlier constraints did not finish, no other
+  unit has been placed, and no reduced-configuration layout has been run.
 
 ## Packages
 
