@@ -199,7 +199,7 @@ It took 62 minutes, 56 of them in Yosys at up to 2.4 GB, on a machine
 shared with a layout and seven unit syntheses. The worst path runs from the
 write tracker's allocation in `mtc_host` to the address pins of the
 metadata way RAMs. The early reset flop of the synchronizer now stays apart
-from the chain, and no reset path fails.
+from the chain, and the synchronizer's chain path no longer fails.
 
 The units under the budgets above (`make synth MTC_UNIT=...`):
 
