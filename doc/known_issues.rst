@@ -103,9 +103,8 @@ Failing timing paths
 --------------------
 
 Setup slack at the slow corner before placement, 2,500 ps. The whole block
-meets it (``make synth``, 864,404 cells, worst +85.3 ps, no failing
-endpoint, from the RTL before the fixes of design review rows R8-2 to
-R8-6). Run alone under the unit budgets of ``syn/constraints.sdc``,
+meets it (``make synth``, 870,638 cells, worst +22.5 ps, no failing
+endpoint). Run alone under the unit budgets of ``syn/constraints.sdc``,
 three units fail on the paths below (``make synth MTC_UNIT=...`` on the
 current RTL). In the whole-block run the same paths meet 2,500 ps, so they
 fail on how the period is split at the unit ports, not on a path longer

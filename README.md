@@ -188,17 +188,18 @@ built the clock is ideal and this changes nothing.
 
 ### Synthesis results
 
-The whole block by `make synth`, from this round's RTL with the arbiter fix of
-design review row R8-1 but before the fixes of rows R8-2 to R8-6:
+The whole block by `make synth`, from the current RTL:
 
 | Design | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| `mtc_top` | 864,404 | 195,524 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | +85.3 | 0 |
+| `mtc_top` | 870,638 | 196,036 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | +22.5 | 0 |
 
-It took 62 minutes, 56 of them in Yosys at up to 2.4 GB, on a machine
-shared with a layout and seven unit syntheses. The worst path runs from the
-write tracker's allocation in `mtc_host` to the address pins of the
-metadata way RAMs. The early reset flop of the synchronizer now stays apart
+It took 55 minutes on a machine shared with a CI run. The worst path runs
+from the host's AR size into the read tracker's staged request, and the next
+from the read tracker's allocation in `mtc_host` to the address pins of the
+metadata way RAMs (+55.9 ps). An earlier run of this round, from the RTL
+before the fixes of design review rows R8-2 to R8-6, gave 864,404 cells and
++85.3 ps. The early reset flop of the synchronizer now stays apart
 from the chain, and the synchronizer's chain path no longer fails.
 
 The units under the budgets above (`make synth MTC_UNIT=...`):
@@ -315,9 +316,9 @@ open (`doc/known_issues.rst`). What stands in the way:
   random near reads over a random set of 4,096 warm pages deliver 0.438
   lines per cycle, against 0.9 (`top_perf_near_random`). Both tests are
   marked known.
-- The whole block meets 2,500 ps before placement, but its netlist and the
-  gate-level checks on it are from the RTL before the fixes of design
-  review rows R8-2 to R8-6.
+- The whole block meets 2,500 ps before placement (+22.5 ps), but the
+  gate-level checks ran on an earlier netlist of this round, from the RTL
+  before the fixes of design review rows R8-2 to R8-6.
 - Under the unit budgets, `mtc_host`, `mtc_meta` and `mtc_alloc` fail
   setup before placement on paths that meet in the whole block, and need
   an RTL change before they are laid out.
