@@ -10,3 +10,10 @@ yosys opt_clean
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 yosys check -assert -noinit
 yosys stat -top mtc_top
+
+# No input of the block reaches an output through logic alone (AMBA AXI,
+# section A3.2.1). Memories are mapped to flops first, so that an address
+# that reaches a read port is seen.
+yosys memory_map
+yosys opt_clean
+yosys select -assert-none o:* %cie* i:* %i

@@ -41,6 +41,10 @@ module fv_near_arb
           assume (src_req_i[source].aw == $past(src_req_i[source].aw));
           assume (src_req_i[source].aw_background == $past(src_req_i[source].aw_background));
         end
+        if ($past(src_req_i[source].w_valid && !src_rsp[source].w_ready)) begin
+          assume (src_req_i[source].w_valid);
+          assume (src_req_i[source].w.last == $past(src_req_i[source].w.last));
+        end
       end
     end
     always_comb begin
@@ -59,6 +63,11 @@ module fv_near_arb
       if ($past(near_req.aw_valid && !near_rsp_i.aw_ready)) begin
         assert (near_req.aw_valid);
         assert (near_req.aw == $past(near_req.aw));
+      end
+      if ($past(near_req.w_valid && !near_rsp_i.w_ready)) begin
+        assert (near_req.w_valid);
+        assert (near_req.w.last == $past(near_req.w.last));
+        assert (u_arb.w_source == $past(u_arb.w_source));
       end
     end
   end
@@ -126,7 +135,8 @@ module fv_near_arb
   end
 
   // The W order holds exactly the AWs taken whose last beat is still to go,
-  // also when an AW and its only beat are taken in one cycle
+  // also when an AW and its only beat are taken in one cycle. A write whose
+  // last beat went ahead of its AW counts minus one until the AW is taken.
   logic [4:0] open_writes_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) open_writes_q <= '0;
@@ -135,14 +145,26 @@ module fv_near_arb
   end
 
   always_comb begin
-    if (rst_ni) assert (5'(u_arb.u_write_order.count_q) == open_writes_q);
+    if (rst_ni) assert (5'(u_arb.u_write_order.count_q) == open_writes_q + 5'(u_arb.w_ahead_q));
   end
 
-  // A W beat is only ever taken from the source whose AW is oldest
+  // A W beat is only ever taken from the source whose AW is oldest, and
+  // with no write open that is the source of the presented AW
   always_comb begin
     if (rst_ni && near_req.w_valid) begin
       assert (src_rsp[u_arb.w_source].w_ready == near_rsp_i.w_ready);
-      assert (!u_arb.write_order_empty || (near_req.aw_valid && near_rsp_i.aw_ready));
+      assert (src_req_i[u_arb.w_source].w_valid);
+      if (u_arb.write_order_empty) begin
+        assert (near_req.aw_valid && !u_arb.w_ahead_q);
+        assert (near_req.aw.id[7:6] == u_arb.w_source);
+      end else begin
+        assert (u_arb.w_source == u_arb.write_order_head);
+      end
+    end
+    if (rst_ni && u_arb.w_ahead_q) assert (near_req.aw_valid && u_arb.write_order_empty);
+    for (int source = 0; source < 4; source++) begin
+      if (rst_ni && src_req_i[source].w_valid && src_rsp[source].w_ready)
+        assert (near_req.w_valid && near_rsp_i.w_ready && u_arb.w_source == 2'(source));
     end
   end
 endmodule

@@ -3,8 +3,8 @@
 // with a registered select, and only a fresh host read may cut in on the AR
 // grant. Metadata goes first, host, allocator and demand jobs share a round
 // robin, and background traffic goes last until it has waited BackgroundAge
-// cycles. W beats follow the AW order, and R and B return by the source field
-// of the ID.
+// cycles. W beats follow the AW order and start while their AW is presented,
+// never waiting for AWREADY, and R and B return by the source field of the ID.
 module mtc_near_arb
   import mtc_pkg::*;
 #(
@@ -57,6 +57,7 @@ module mtc_near_arb
   logic [OrderCountW-1:0] write_order_count;
   logic [   NearSrcW-1:0] w_source;
   logic                   w_source_valid;
+  logic                   w_ahead_q;
 
   // Address channel grants
   logic [   NearSrcW-1:0] ar_grant;
@@ -95,10 +96,17 @@ module mtc_near_arb
   assign aw_fire          = aw_grant_valid && near_rsp_i.aw_ready && !write_order_full;
   assign w_done           = w_fire && near_req_o.w.last;
 
-  // A write whose only beat is taken with its AW is over at once, so it is
-  // never queued, and the FIFO is popped only for a beat it routed
-  assign write_order_push = aw_fire && !(write_order_empty && w_done);
+  // With no write open, W serves the presented AW, whose last beat can go
+  // before or with it. Such a write is over once its AW is taken, so it is
+  // never queued, and the FIFO is popped only for a beat it routed.
+  assign write_order_push = aw_fire && !(write_order_empty && (w_done || w_ahead_q));
   assign write_order_pop  = w_done && !write_order_empty;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) w_ahead_q <= 1'b0;
+    else if (aw_fire) w_ahead_q <= 1'b0;
+    else if (w_done && write_order_empty) w_ahead_q <= 1'b1;
+  end
 
   mtc_fifo #(
       .Width(NearSrcW),
@@ -116,18 +124,29 @@ module mtc_near_arb
       .count_o(write_order_count)
   );
 
-  // An AW granted this cycle may send its first beat at once
+  // W source
   always_comb begin
     if (!write_order_empty) begin
       w_source       = write_order_head;
       w_source_valid = 1'b1;
     end else begin
       w_source       = aw_grant;
-      w_source_valid = aw_fire;
+      w_source_valid = aw_grant_valid && !w_ahead_q;
     end
   end
 
   assign w_fire = near_req_o.w_valid && near_rsp_i.w_ready;
+
+  // Every source keeps RREADY and BREADY high, and the port takes their AND
+  // rather than the ready of the source an ID names, to keep RID and BID off
+  // the readys.
+  logic [Sources-1:0] r_readys;
+  logic [Sources-1:0] b_readys;
+
+  for (genvar source = 0; source < Sources; source++) begin : g_readys
+    assign r_readys[source] = src_req_i[source].r_ready;
+    assign b_readys[source] = src_req_i[source].b_ready;
+  end
 
   // Master side
   always_comb begin
@@ -144,8 +163,8 @@ module mtc_near_arb
     near_req_o.w_valid  = w_source_valid && src_req_i[w_source].w_valid;
     near_req_o.w        = src_req_i[w_source].w;
 
-    near_req_o.r_ready  = running_q && src_req_i[near_rsp_i.r.id[NearIdW-1-:NearSrcW]].r_ready;
-    near_req_o.b_ready  = running_q && src_req_i[near_rsp_i.b.id[NearIdW-1-:NearSrcW]].b_ready;
+    near_req_o.r_ready  = running_q && (&r_readys);
+    near_req_o.b_ready  = running_q && (&b_readys);
   end
 
   // Source side
@@ -183,19 +202,25 @@ module mtc_near_arb
   `MTC_ASSERT(BRoutedBySource,
               near_rsp_i.b_valid |-> src_rsp_o[near_rsp_i.b.id[NearIdW-1-:NearSrcW]].b_valid,
               clk_i, rst_ni)
-  `MTC_ASSERT(WFromOldestAw, near_req_o.w_valid |-> !write_order_empty || aw_fire, clk_i, rst_ni)
+  `MTC_ASSERT(WFromOldestAw,
+              near_req_o.w_valid |-> !write_order_empty || (near_req_o.aw_valid && !w_ahead_q),
+              clk_i, rst_ni)
+  `MTC_ASSERT(WAheadHoldsAw, w_ahead_q |-> near_req_o.aw_valid && write_order_empty, clk_i, rst_ni)
   `MTC_ASSERT(WOrderNotOverflowed, aw_fire |-> !write_order_full, clk_i, rst_ni)
+  `MTC_ASSERT_STABLE(WStable, near_req_o.w_valid, near_rsp_i.w_ready, near_req_o.w, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // The W order holds exactly the AWs taken whose last beat is still to go
-  int unsigned open_writes_q;
+  // The W order holds exactly the AWs taken whose last beat is still to go,
+  // and a last beat taken ahead of its AW counts until that AW is taken
+  int open_writes_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) open_writes_q <= 0;
     else open_writes_q <= open_writes_q + 32'(aw_fire) - 32'(w_done);
   end
 
-  `MTC_ASSERT(WOrderHoldsOpenWrites, 32'(write_order_count) == open_writes_q, clk_i, rst_ni)
+  `MTC_ASSERT(WOrderHoldsOpenWrites, 32'(write_order_count) == open_writes_q + 32'(w_ahead_q),
+              clk_i, rst_ni)
 `endif
   for (genvar source = 0; source < Sources; source++) begin : g_ready_checks
     `MTC_ASSERT(ArReadyOnlyToRequester, src_rsp_o[source].ar_ready |-> src_req_i[source].ar_valid,

@@ -187,10 +187,17 @@ module tb_infra;
     int         delay;
   } pending_t;
 
+  typedef struct {
+    logic [7:0] source_tag;
+    bit         last;
+  } w_beat_t;
+
   pending_t read_pending[$];
   pending_t write_pending[$];
   pending_t write_data_order[$];
   int       write_beats_seen;
+  int       write_beats_ahead;
+  bit       sparse_writes;
   int       reads_issued[4];
   int       reads_returned[4];
   int       writes_issued[4];
@@ -200,9 +207,13 @@ module tb_infra;
   int       background_wait;
   int       worst_meta_wait;
   int       worst_background_wait;
+  int       aw_wait;
+  int       worst_aw_wait;
   bit       arb_running;
 
-  // Sources: random AR and AW with the source number in the data, tags counting
+  // Sources: random AR and AW with the source number in the data, tags
+  // counting. A source queues the W beats of an AW as it presents the AW and
+  // holds a beat until it is taken, as AXI4 lets a master do.
   task automatic drive_sources();
     logic [NearTagW-1:0] ar_tag[4];
     logic [NearTagW-1:0] aw_tag[4];
@@ -210,11 +221,13 @@ module tb_infra;
     int                  w_queue[4][$];
     bit                  ar_fired[4];
     bit                  aw_fired[4];
+    bit                  w_fired[4];
     for (int source = 0; source < 4; source++) begin
       ar_tag[source] = '0;
       aw_tag[source] = '0;
       ar_fired[source] = 1'b0;
       aw_fired[source] = 1'b0;
+      w_fired[source] = 1'b0;
       w_left[source] = 0;
     end
     src_req = '0;
@@ -224,6 +237,7 @@ module tb_infra;
       for (int source = 0; source < 4; source++) begin
         if (ar_fired[source]) src_req[source].ar_valid = 1'b0;
         if (aw_fired[source]) src_req[source].aw_valid = 1'b0;
+        if (w_fired[source]) src_req[source].w_valid = 1'b0;
       end
       for (int source = 0; source < 4; source++) begin
         src_req[source].r_ready = 1'b1;
@@ -237,7 +251,8 @@ module tb_infra;
           src_req[source].ar.addr = NearAddrW'({source, 20'h0});
           src_req[source].ar_background = (source == NearSrcMig) && ($urandom_range(0, 1) == 0);
         end
-        if (!src_req[source].aw_valid && w_queue[source].size() < 4 && $urandom_range(0, 3) == 0) begin
+        if (!src_req[source].aw_valid && w_queue[source].size() < 4
+            && $urandom_range(0, sparse_writes ? 31 : 3) == 0) begin
           src_req[source].aw_valid = 1'b1;
           src_req[source].aw.id = {2'b00, aw_tag[source]};
           src_req[source].aw.len = 8'($urandom_range(0, 3));
@@ -245,8 +260,13 @@ module tb_infra;
           src_req[source].aw.burst = BurstIncr;
           src_req[source].aw.addr = NearAddrW'({source, 20'h0});
           src_req[source].aw_background = (source == NearSrcMig) && ($urandom_range(0, 1) == 0);
+          w_queue[source].push_back({aw_tag[source], 8'(int'(src_req[source].aw.len) + 1)});
+          if (w_queue[source].size() == 1) w_left[source] = int'(src_req[source].aw.len) + 1;
+          aw_tag[source]++;
         end
-        src_req[source].w_valid = (w_queue[source].size() > 0) && ($urandom_range(0, 3) != 0);
+        if (!src_req[source].w_valid) begin
+          src_req[source].w_valid = (w_queue[source].size() > 0) && ($urandom_range(0, 3) != 0);
+        end
         if (w_queue[source].size() > 0) begin
           src_req[source].w.data = {480'd0, 8'(source), 8'(w_queue[source][0] >> 8), 16'(w_left[source])};
           src_req[source].w.last = (w_left[source] == 1);
@@ -257,34 +277,40 @@ module tb_infra;
       for (int source = 0; source < 4; source++) begin
         ar_fired[source] = src_req[source].ar_valid && src_rsp[source].ar_ready;
         aw_fired[source] = src_req[source].aw_valid && src_rsp[source].aw_ready;
+        w_fired[source]  = src_req[source].w_valid && src_rsp[source].w_ready;
         if (ar_fired[source]) begin
           ar_tag[source]++;
           reads_issued[source]++;
         end
-        if (src_req[source].w_valid && src_rsp[source].w_ready) begin
+        if (w_fired[source]) begin
           w_left[source]--;
           if (w_left[source] == 0) begin
             void'(w_queue[source].pop_front());
             if (w_queue[source].size() > 0) w_left[source] = w_queue[source][0] & 8'hff;
           end
         end
-        if (aw_fired[source]) begin
-          w_queue[source].push_back({aw_tag[source], 8'(int'(src_req[source].aw.len) + 1)});
-          if (w_queue[source].size() == 1) w_left[source] = int'(src_req[source].aw.len) + 1;
-          aw_tag[source]++;
-          writes_issued[source]++;
-        end
+        if (aw_fired[source]) writes_issued[source]++;
       end
     end
   endtask
 
-  // Memory: accepts with random stalls, answers out of order across IDs
+  // Memory: accepts with random stalls, answers out of order across IDs. In
+  // every other phase of 500 cycles writes are sparse and AWREADY waits until
+  // WVALID has been seen since the last AW, as an AXI4 slave may. W beats can
+  // come before their AW, so beats are bound to AWs in order as both arrive.
   task automatic run_memory();
+    w_beat_t w_early[$];
+    bit      w_seen;
+    int      cycle;
+    w_seen = 1'b0;
+    cycle = 0;
     mem_rsp = '0;
     while (arb_running) begin
       @(negedge clk);
+      cycle++;
+      sparse_writes = ((cycle / 500) % 2 == 1);
       mem_rsp.ar_ready = ($urandom_range(0, 3) != 0);
-      mem_rsp.aw_ready = ($urandom_range(0, 3) != 0);
+      mem_rsp.aw_ready = ($urandom_range(0, 3) != 0) && (w_seen || !sparse_writes);
       mem_rsp.w_ready  = ($urandom_range(0, 3) != 0);
       mem_rsp.r_valid  = 1'b0;
       mem_rsp.b_valid  = 1'b0;
@@ -322,34 +348,32 @@ module tb_infra;
           end
         end
       end
+      if (mem_req.w_valid) w_seen = 1'b1;
       if (mem_req.aw_valid && mem_rsp.aw_ready) begin
         write_data_order.push_back('{id: mem_req.aw.id, beats: int'(mem_req.aw.len) + 1, delay: 0});
+        w_seen = 1'b0;
       end
       if (mem_req.w_valid && mem_rsp.w_ready) begin
+        w_early.push_back('{source_tag: {mem_req.w.data[25:24], mem_req.w.data[21:16]},
+                            last: mem_req.w.last});
+        if (write_data_order.size() == 0) write_beats_ahead++;
+      end
+      while (write_data_order.size() > 0 && w_early.size() > 0) begin
         checks++;
-        if (write_data_order.size() == 0) begin
+        if (w_early[0].source_tag != write_data_order[0].id) begin
           errors++;
-          $display("FAIL arbiter: W beat with no AW");
-        end else begin
-          if (mem_req.w.data[31:24] != write_data_order[0].id[7:6]) begin
-            errors++;
-            $display("FAIL arbiter: W beat of source %0d under AW of id %h", mem_req.w.data[31:24],
-                     write_data_order[0].id);
-          end
-          if (mem_req.w.data[23:16] != {2'b00, write_data_order[0].id[5:0]}) begin
-            errors++;
-            $display("FAIL arbiter: W beat of tag %h under AW of id %h", mem_req.w.data[23:16],
-                     write_data_order[0].id);
-          end
-          write_data_order[0].beats--;
-          if (mem_req.w.last != (write_data_order[0].beats == 0)) begin
-            errors++;
-            $display("FAIL arbiter: WLAST misplaced");
-          end
-          if (write_data_order[0].beats == 0) begin
-            write_pending.push_back(write_data_order[0]);
-            void'(write_data_order.pop_front());
-          end
+          $display("FAIL arbiter: W beat of source and tag %h under AW of id %h",
+                   w_early[0].source_tag, write_data_order[0].id);
+        end
+        write_data_order[0].beats--;
+        if (w_early[0].last != (write_data_order[0].beats == 0)) begin
+          errors++;
+          $display("FAIL arbiter: WLAST misplaced");
+        end
+        void'(w_early.pop_front());
+        if (write_data_order[0].beats == 0) begin
+          write_pending.push_back(write_data_order[0]);
+          void'(write_data_order.pop_front());
         end
       end
       if (mem_rsp.b_valid && mem_req.b_ready) void'(write_pending.pop_front());
@@ -377,6 +401,9 @@ module tb_infra;
       if (src_req[NearSrcMig].ar_valid && src_req[NearSrcMig].ar_background && !src_rsp[NearSrcMig].ar_ready)
         background_wait++;
       else background_wait = 0;
+      if (mem_req.aw_valid && !mem_rsp.aw_ready) aw_wait++;
+      else aw_wait = 0;
+      if (aw_wait > worst_aw_wait) worst_aw_wait = aw_wait;
       if (meta_wait > worst_meta_wait) worst_meta_wait = meta_wait;
       if (background_wait > worst_background_wait) worst_background_wait = background_wait;
     end
@@ -403,6 +430,19 @@ module tb_infra;
       $display("source %0d: reads %0d/%0d, writes %0d/%0d", source, reads_returned[source],
                reads_issued[source], writes_returned[source], writes_issued[source]);
     end
+    // A memory that waits for WVALID before AWREADY must not stall the port
+    $display("%0d W beats taken ahead of their AW, worst near AW wait %0d cycles", write_beats_ahead,
+             worst_aw_wait);
+    checks++;
+    if (worst_aw_wait > 100) begin
+      errors++;
+      $display("FAIL arbiter: a near AW waited %0d cycles", worst_aw_wait);
+    end
+    checks++;
+    if (write_beats_ahead == 0) begin
+      errors++;
+      $display("FAIL arbiter: no W beat went ahead of its AW");
+    end
     // A stalled grant is held, so metadata waits at most for the channel to move twice
     $display("worst metadata AR wait %0d cycles, worst background AR wait %0d cycles", worst_meta_wait,
              worst_background_wait);
@@ -426,6 +466,10 @@ module tb_infra;
       writes_returned[source] = 0;
       beats_returned[source] = 0;
     end
+    write_beats_ahead = 0;
+    aw_wait = 0;
+    worst_aw_wait = 0;
+    sparse_writes = 1'b0;
     meta_wait = 0;
     background_wait = 0;
     worst_meta_wait = 0;
