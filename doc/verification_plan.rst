@@ -23,7 +23,8 @@ Benches
      - transaction-level model of pages, entries and tiers, liblz4, zlib
    * - ``dv/tb/top_small``
      - the top-level bench built at the reduced size configuration, which
-       runs ``tier_round_trip`` with bursts of at most 8 lines
+       runs ``tier_round_trip`` and ``near_first_writes_aw_after_w`` with
+       bursts of at most 8 lines
      - as the top-level bench
    * - ``dv/tb/decomp``
      - ``mtc_decomp`` alone, corpus and crafted streams, fuzzing
@@ -458,6 +459,12 @@ models.
      - every line from the faulting sequence on is poisoned, and lines before it come back with the data liblz4 decodes where the decoder had written them before it found the fault, all within 1,200 cycles of AR. One log entry with the page and the stream's code, one count and the interrupt of its class, the page QUARANTINED, and a CRC mismatch or far SLVERR poisons every line
    * - a near memory that holds AWREADY and WREADY high, under host traffic over NEAR, ZERO and FAR pages with metadata write-backs, allocator writes and sweep demotions
      - a single-beat write's AW and W beat are taken in one cycle, every W beat lands with its own AW, and every read and the flushed table match the model
+   * - ``INIT`` of 1,024 pages after a cold start, against a near memory that raises AWREADY one cycle after it has seen AWVALID and WVALID high together and holds WREADY high
+     - ``CMD_STATUS.BUSY`` clears within 56 cycles per table line and 400 more, which covers one line at a time at 40 cycles of latency, every entry is zero, the line past the table is unchanged and the pages read as ZERO
+   * - the first allocator bitmap write, host line write to a NEAR page, metadata write-back from a set of six pages, zero fill and promotion, then mixed host traffic over NEAR, ZERO and FAR pages, against that near memory and against one that takes every W beat of a burst before it raises AWREADY
+     - each of the first writes completes within a few memory round trips, every W beat taken ahead of its AW goes to the next AW in order, and every read and the flushed table match the model. The runs with ``+policy_from`` keep the default handshake until one of the steps and switch after 1,000 cycles without a near write, so that the write of that unit is the first one the memory sees under the policy
+   * - sweep demotions of 16 compressible pages against a far memory under each of those two write orders
+     - the first far write completes within ``JOB_TIMEOUT`` and 2,000 cycles of the sweep start, every page goes FAR and then reads back whole
    * - ``INIT`` with the table base 0, 16, 32 and 48 bytes into a line and ``PAGE_COUNT`` of 1 to 5, 27 to 29 and 300, over a table area filled with a pattern
      - exactly the entries of pages 0 to ``PAGE_COUNT`` - 1 become zero, no other byte changes, and the first and last pages can then be written and read
    * - a host write to a ZERO or a FAR page whose job passes its watchdog, with ``JOB_TIMEOUT`` 1, or 600 with the job's frame writes answered after 1,000 cycles

@@ -37,6 +37,13 @@ HostTxnPtr random_txn(Rng& rng, uint64_t page, const TrafficOptions& options) {
   return write ? make_write(id, addr, len, size, burst, rng, rng.chance(50)) : make_read(id, addr, len, size, burst);
 }
 
+HostTxnPtr bounded_txn(Rng& rng, uint64_t page, const TrafficOptions& options, unsigned max_lines) {
+  for (;;) {
+    auto txn = random_txn(rng, page, options);
+    if (txn->lines().size() <= max_lines) return txn;
+  }
+}
+
 HostTxnPtr line_read(uint8_t id, uint64_t page, unsigned first_line, unsigned lines) {
   return make_read(id, (page << 12) + 64 * first_line, lines - 1, 6, kIncr);
 }

@@ -89,6 +89,9 @@ void MemModel::reset() {
   writes_waiting_b_.clear();
   current_read_.reset();
   current_b_.reset();
+  held_beats_.clear();
+  held_bursts_ = 0;
+  aw_armed_ = false;
   read_ready_by_id_.clear();
   write_ready_by_id_.clear();
   ar_fire_ = aw_fire_ = w_fire_ = r_fire_ = b_fire_ = false;
@@ -97,11 +100,46 @@ void MemModel::reset() {
 }
 
 bool MemModel::idle() const {
-  return reads_.empty() && writes_waiting_data_.empty() && writes_waiting_b_.empty();
+  return reads_.empty() && writes_waiting_data_.empty() && writes_waiting_b_.empty() && held_beats_.empty();
 }
 
 unsigned MemModel::outstanding() const {
   return unsigned(reads_.size() + writes_waiting_data_.size() + writes_waiting_b_.size());
+}
+
+// Hands held W beats to the open AWs, oldest first
+void MemModel::bind_held_beats(uint64_t now) {
+  while (!held_beats_.empty() && !writes_waiting_data_.empty()) {
+    auto txn = writes_waiting_data_.front();
+    Beat& beat = held_beats_.front();
+    txn->data.push_back(std::move(beat.data));
+    txn->strobe.push_back(std::move(beat.strobe));
+    bool last = beat.last;
+    held_beats_.pop_front();
+    held_bursts_ -= last;
+    bool last_expected = txn->data.size() == txn->len + 1;
+    TB_CHECK(last == last_expected, "%s W: WLAST %d on beat %zu of a %u-beat burst", name_.c_str(), last,
+             txn->data.size(), txn->len + 1);
+    if (last) complete_write(txn, now);
+  }
+}
+
+void MemModel::complete_write(const std::shared_ptr<Txn>& txn, uint64_t now) {
+  writes_waiting_data_.pop_front();
+  uint64_t ready = now + latency();
+  for (unsigned b = 0; b <= txn->len; b++) {
+    const MemFault* fault = match(false, txn->addr + uint64_t(b) * beat_, b == txn->len, &txn->strobe[b]);
+    if (!fault) continue;
+    if (fault->kind == MemFault::kDelay)
+      ready += fault->delay;
+    else
+      txn->resp = kSlverr;
+  }
+  if (on_write_burst) on_write_burst(txn->id, txn->addr, txn->len, txn->strobe, txn->resp, txn->land);
+  uint64_t& last = write_ready_by_id_[txn->id];
+  txn->ready_cycle = std::max(ready, last);
+  last = txn->ready_cycle;
+  writes_waiting_b_.push_back(txn);
 }
 
 void MemModel::sample() {
@@ -116,6 +154,10 @@ void MemModel::sample() {
     s_len_ = *port_.arlen;
     check_burst("AR", s_addr_, s_len_, *port_.arsize, *port_.arburst, s_id_);
   }
+  if (aw_fire_)
+    aw_armed_ = false;
+  else if (*port_.awvalid && (*port_.wvalid || !held_beats_.empty()))
+    aw_armed_ = true;
   if (aw_fire_) {
     s_awid_ = *port_.awid;
     s_awaddr_ = *port_.awaddr;
@@ -196,38 +238,23 @@ void MemModel::drive() {
     if (on_aw) on_aw(s_awid_, s_awaddr_, s_awlen_);
   }
   if (w_fire_) {
-    TB_CHECK(!writes_waiting_data_.empty(), "%s W: beat without an AW", name_.c_str());
-    if (aw_fire_ && writes_waiting_data_.size() == 1) stats.w_with_aw++;
-    auto txn = writes_waiting_data_.front();
-    txn->data.push_back(s_wdata_);
-    txn->strobe.push_back(s_wstrb_);
+    if (aw_fire_ && writes_waiting_data_.size() == 1 && held_beats_.empty()) stats.w_with_aw++;
+    held_beats_.push_back(Beat{s_wdata_, s_wstrb_, s_wlast_});
+    held_bursts_ += s_wlast_;
     stats.write_beats++;
     beats_since_reset++;
-    bool last_expected = txn->data.size() == txn->len + 1;
-    TB_CHECK(s_wlast_ == last_expected, "%s W: WLAST %d on beat %zu of a %u-beat burst", name_.c_str(), s_wlast_,
-             txn->data.size(), txn->len + 1);
-    if (s_wlast_) {
-      writes_waiting_data_.pop_front();
-      uint64_t ready = now + latency();
-      for (unsigned b = 0; b <= txn->len; b++) {
-        const MemFault* fault = match(false, txn->addr + uint64_t(b) * beat_, b == txn->len, &txn->strobe[b]);
-        if (!fault) continue;
-        if (fault->kind == MemFault::kDelay)
-          ready += fault->delay;
-        else
-          txn->resp = kSlverr;
-      }
-      if (on_write_burst) on_write_burst(txn->id, txn->addr, txn->len, txn->strobe, txn->resp, txn->land);
-      uint64_t& last = write_ready_by_id_[txn->id];
-      txn->ready_cycle = std::max(ready, last);
-      last = txn->ready_cycle;
-      writes_waiting_b_.push_back(txn);
-    }
   }
+  bind_held_beats(now);
 
   // Ready signals
   *port_.arready = rng_.chance(config.ready_percent);
-  if (config.write_ready_always) {
+  if (config.write_policy == WritePolicy::kAwAfterW) {
+    *port_.awready = aw_armed_ && !hold_aw;
+    *port_.wready = 1;
+  } else if (config.write_policy == WritePolicy::kDataFirst) {
+    *port_.awready = held_bursts_ > 0 && rng_.chance(config.ready_percent) && !hold_aw;
+    *port_.wready = rng_.chance(config.ready_percent);
+  } else if (config.write_ready_always) {
     *port_.awready = !hold_aw;
     *port_.wready = 1;
   } else {

@@ -19,12 +19,18 @@ struct AxiPort {
   uint8_t *rid, *rresp, *rlast, *rvalid, *rready;
 };
 
+// How AWREADY and WREADY wait for each other. The default takes W beats only once their AW is in.
+// kAwAfterW raises AWREADY the cycle after it has seen AWVALID together with WVALID or a held beat, with
+// WREADY high. kDataFirst holds AWREADY low until every beat of the next burst is held.
+enum class WritePolicy { kAwFirst, kAwAfterW, kDataFirst };
+
 struct MemConfig {
   unsigned latency_min = 20;
   unsigned latency_max = 100;
   unsigned ready_percent = 90;  // AR, AW and W ready
   unsigned interleave_percent = 0;  // chance to switch read bursts between beats
   bool write_ready_always = false;  // AWREADY and WREADY held high, so a W beat can be taken with its AW
+  WritePolicy write_policy = WritePolicy::kAwFirst;  // other policies ignore write_ready_always
 };
 
 // One injected fault. Matches every beat whose line address lies in
@@ -85,6 +91,8 @@ class MemModel {
   void drive();
   bool idle() const;
   unsigned outstanding() const;
+  // W beats taken ahead of their AW
+  size_t held_beats() const { return held_beats_.size(); }
 
   uint64_t beats_since_reset = 0;
 
@@ -103,7 +111,14 @@ class MemModel {
     bool land = false;
   };
 
+  struct Beat {
+    std::vector<uint8_t> data, strobe;
+    bool last;
+  };
+
   unsigned latency();
+  void bind_held_beats(uint64_t now);
+  void complete_write(const std::shared_ptr<Txn>& txn, uint64_t now);
   void check_burst(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst, unsigned id);
   const MemFault* match(bool read, uint64_t beat_addr, bool last, const std::vector<uint8_t>* strobe = nullptr);
   std::vector<uint8_t>& beat_storage(uint64_t beat_index);
@@ -122,6 +137,11 @@ class MemModel {
   std::deque<std::shared_ptr<Txn>> writes_waiting_b_;
   std::shared_ptr<Txn> current_read_;
   std::shared_ptr<Txn> current_b_;
+
+  // AXI4 W beats carry no ID, so a beat taken ahead of its AW waits here and goes to the next AW in order
+  std::deque<Beat> held_beats_;
+  unsigned held_bursts_ = 0;
+  bool aw_armed_ = false;
 
   // Sampled handshakes
   bool ar_fire_ = false, aw_fire_ = false, w_fire_ = false, r_fire_ = false, b_fire_ = false;

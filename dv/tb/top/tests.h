@@ -29,6 +29,9 @@ struct TrafficOptions {
 };
 
 HostTxnPtr random_txn(Rng& rng, uint64_t page, const TrafficOptions& options);
+// Random traffic cut down to bursts of at most max_lines lines. A build with
+// fewer line slots than a page has lines never accepts a longer burst.
+HostTxnPtr bounded_txn(Rng& rng, uint64_t page, const TrafficOptions& options, unsigned max_lines);
 HostTxnPtr line_read(uint8_t id, uint64_t page, unsigned first_line, unsigned lines);
 HostTxnPtr line_write(Rng& rng, uint8_t id, uint64_t page, unsigned first_line, unsigned lines);
 void preload_near_range(Bench& bench, uint64_t first_page, unsigned count);

@@ -5,15 +5,6 @@
 
 namespace {
 
-// Random traffic cut down to bursts of at most max_lines lines. A build with
-// fewer line slots than a page has lines never accepts a longer burst.
-HostTxnPtr bounded_txn(Rng& rng, uint64_t page, const TrafficOptions& options, unsigned max_lines) {
-  for (;;) {
-    auto txn = random_txn(rng, page, options);
-    if (txn->lines().size() <= max_lines) return txn;
-  }
-}
-
 HostTxnPtr bounded_line_access(Bench& bench, uint8_t id, uint64_t page, unsigned max_lines, bool write) {
   unsigned lines = 1 + bench.rng.below(std::min(max_lines, 64u));
   unsigned first = bench.rng.below(64 - lines + 1);
