@@ -458,6 +458,8 @@ models.
      - every line from the faulting sequence on is poisoned, and lines before it come back with the data liblz4 decodes where the decoder had written them before it found the fault, all within 1,200 cycles of AR. One log entry with the page and the stream's code, one count and the interrupt of its class, the page QUARANTINED, and a CRC mismatch or far SLVERR poisons every line
    * - a near memory that holds AWREADY and WREADY high, under host traffic over NEAR, ZERO and FAR pages with metadata write-backs, allocator writes and sweep demotions
      - a single-beat write's AW and W beat are taken in one cycle, every W beat lands with its own AW, and every read and the flushed table match the model
+   * - every input of the host, near, far and APB ports changed between two clock edges, one at a time, to its inverse or to a random value, under host traffic over NEAR, ZERO and FAR pages with metadata write-backs, allocator writes, sweep demotions and promotions and register accesses
+     - no output moves before the next edge, every output is back once the input is restored, and every input is probed at least 50 times while its channel is busy
    * - ``INIT`` with the table base 0, 16, 32 and 48 bytes into a line and ``PAGE_COUNT`` of 1 to 5, 27 to 29 and 300, over a table area filled with a pattern
      - exactly the entries of pages 0 to ``PAGE_COUNT`` - 1 become zero, no other byte changes, and the first and last pages can then be written and read
    * - a host write to a ZERO or a FAR page whose job passes its watchdog, with ``JOB_TIMEOUT`` 1, or 600 with the job's frame writes answered after 1,000 cycles
