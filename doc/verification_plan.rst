@@ -465,6 +465,8 @@ models.
      - each of the first writes completes within a few memory round trips, every W beat taken ahead of its AW goes to the next AW in order, and every read and the flushed table match the model. The runs with ``+policy_from`` keep the default handshake until one of the steps and switch after 1,000 cycles without a near write, so that the write of that unit is the first one the memory sees under the policy
    * - sweep demotions of 16 compressible pages against a far memory under each of those two write orders
      - the first far write completes within ``JOB_TIMEOUT`` and 2,000 cycles of the sweep start, every page goes FAR and then reads back whole
+   * - every input of the host, near, far and APB ports changed between two clock edges, one at a time, to its inverse or to a random value, under host traffic over NEAR, ZERO and FAR pages with metadata write-backs, allocator writes, sweep demotions and promotions and register accesses
+     - no output moves before the next edge, every output is back once the input is restored, and every input is probed at least 50 times while its channel is busy
    * - ``INIT`` with the table base 0, 16, 32 and 48 bytes into a line and ``PAGE_COUNT`` of 1 to 5, 27 to 29 and 300, over a table area filled with a pattern
      - exactly the entries of pages 0 to ``PAGE_COUNT`` - 1 become zero, no other byte changes, and the first and last pages can then be written and read
    * - a host write to a ZERO or a FAR page whose job passes its watchdog, with ``JOB_TIMEOUT`` 1, or 600 with the job's frame writes answered after 1,000 cycles
