@@ -427,14 +427,14 @@ module mtc_host_write
   logic                         aw_load;
   logic                         near_aw_valid_q;
   near_ax_t                     near_aw_q;
-  logic                         aw_sent;
+  logic                         aw_issue;
 
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_issue
     assign issue_ready[i] = entry_q[i].state == WrNear && entry_q[i].w_done;
   end
 
-  assign aw_load = !near_aw_valid_q || near_aw_ready_i;
-  assign aw_sent = near_aw_valid_q && near_aw_ready_i;
+  assign aw_load  = !near_aw_valid_q || near_aw_ready_i;
+  assign aw_issue = aw_load && aw_pick_valid;
 
   mtc_host_pick #(
       .N(WriteTrackers)
@@ -442,7 +442,7 @@ module mtc_host_write
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .request_i(issue_ready),
-      .take_i   (aw_load && aw_pick_valid),
+      .take_i   (aw_issue),
       .valid_o  (aw_pick_valid),
       .index_o  (aw_pick_tag)
   );
@@ -496,8 +496,8 @@ module mtc_host_write
       .head_first_i      (fixed_q[head_tag].first),
       .w_done_o          (w_done),
       .w_done_tag_o      (w_done_tag),
-      .aw_sent_i         (aw_sent),
-      .aw_sent_tag_i     (near_aw_q.id[WriteTagW-1:0]),
+      .aw_issue_i        (aw_issue),
+      .aw_issue_tag_i    (aw_pick_tag),
       .near_head_tag_o   (near_head_tag),
       .near_head_base_i  (entry_q[near_head_tag].base),
       .near_head_count_i (fixed_q[near_head_tag].count),
@@ -619,7 +619,7 @@ module mtc_host_write
 
       if (w_done && w_done_tag == WriteTagW'(i)) entry_d[i].w_done = 1'b1;
       if (slot_alloc && head_tag == WriteTagW'(i)) entry_d[i].base = slot_base;
-      if (aw_load && aw_pick_valid && aw_pick_tag == WriteTagW'(i)) entry_d[i].state = WrIssued;
+      if (aw_issue && aw_pick_tag == WriteTagW'(i)) entry_d[i].state = WrIssued;
       if (drop_valid && drop_tag == WriteTagW'(i)) entry_d[i].slots_freed = 1'b1;
 
       // Near B
@@ -748,6 +748,8 @@ module mtc_host_write
   `MTC_ASSERT(AnswerWhileLooking,
               ((lookup_ok | lookup_job | lookup_fail | lookup_timeout) & ~looking) == '0, clk_i,
               rst_ni)
+  `MTC_ASSERT(NearWOwned, near_release |-> entry_q[near_release_tag].state == WrIssued, clk_i,
+              rst_ni)
   `MTC_ASSERT(NearBOwned, near_b_valid_i |-> entry_q[near_b_i.id[WriteTagW-1:0]].state == WrIssued,
               clk_i, rst_ni)
   `MTC_ASSERT(WriteLookupAnswer, meta_rsp_i.valid |-> meta_rsp_i.op == MetaLookupWrite, clk_i,
@@ -762,4 +764,44 @@ module mtc_host_write
               clk_i, rst_ni)
   `MTC_ASSERT_STABLE(NearAwStable, near_aw_valid_o, near_aw_ready_i, near_aw_o, clk_i, rst_ni)
   `MTC_ASSERT_STABLE(BStable, b_valid_o, b_ready_i, b_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Each near AW gets a serial number when it is loaded. Bursts leave the
+  // line slots in that order, every W beat belongs to an AW loaded, and an AW
+  // held for a second cycle with every older burst written has its beats on
+  // offer.
+  logic [WriteTrackers-1:0][31:0] serial_q;
+  logic [             31:0]       loaded_q;
+  logic [             31:0]       released_q;
+  logic [             31:0]       written_q;
+  logic                           aw_held_q;
+  logic                           aw_oldest_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serial_q   <= '0;
+      loaded_q   <= '0;
+      released_q <= '0;
+      written_q  <= '0;
+      aw_held_q  <= 1'b0;
+    end else begin
+      if (aw_issue) begin
+        serial_q[aw_pick_tag] <= loaded_q;
+        loaded_q              <= loaded_q + 1;
+      end
+      if (near_release) released_q <= released_q + 1;
+      if (near_w_valid_o && near_w_ready_i && near_w_o.last) written_q <= written_q + 1;
+      aw_held_q <= near_aw_valid_q && !near_aw_ready_i;
+    end
+  end
+
+  assign aw_oldest_held = near_aw_valid_q && aw_held_q &&
+                          serial_q[near_aw_q.id[WriteTagW-1:0]] == written_q;
+
+  `MTC_ASSERT(NearWInAwOrder,
+              near_release |-> released_q < loaded_q && serial_q[near_release_tag] == released_q,
+              clk_i, rst_ni)
+  `MTC_ASSERT(NearWForAwLoaded, near_w_valid_o |-> written_q < loaded_q, clk_i, rst_ni)
+  `MTC_ASSERT(NearWOfferedWithAw, aw_oldest_held |-> near_w_valid_o, clk_i, rst_ni)
+`endif
 endmodule

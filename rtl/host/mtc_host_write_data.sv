@@ -3,7 +3,7 @@
 // 1R1W RAM, and a narrow beat writes only the bits of its own lanes. The first
 // write to a slot writes every lane, which clears the strobes left by the
 // previous owner. Near W beats read whole lines back in the order of the near
-// AWs.
+// AWs, starting as soon as each AW is loaded.
 module mtc_host_write_data
   import mtc_pkg::*;
 #(
@@ -38,9 +38,9 @@ module mtc_host_write_data
     output logic                  w_done_o,
     output logic [ WriteTagW-1:0] w_done_tag_o,
 
-    // near W, in the order of the near AW handshakes
-    input  logic                     aw_sent_i,
-    input  logic    [ WriteTagW-1:0] aw_sent_tag_i,
+    // near W, in the order of the near AWs
+    input  logic                     aw_issue_i,
+    input  logic    [ WriteTagW-1:0] aw_issue_tag_i,
     output logic    [ WriteTagW-1:0] near_head_tag_o,
     input  logic    [     SlotW-1:0] near_head_base_i,
     input  logic    [LineCountW-1:0] near_head_count_i,
@@ -85,9 +85,9 @@ module mtc_host_write_data
   logic                         order_empty;
   logic                         order_full;
   logic                         order_pop;
-  logic                         sent_empty;
-  logic                         sent_full;
-  logic                         sent_pop;
+  logic                         issued_empty;
+  logic                         issued_full;
+  logic                         issued_pop;
   logic        [WriteSlots-1:0] touched_q;
   logic        [WriteSlots-1:0] alloc_mask;
   logic                         w_take;
@@ -202,33 +202,34 @@ module mtc_host_write_data
       .read_data_o (slot_out)
   );
 
-  // Near W
+  // Near W. A write joins the queue when its AW is loaded, not when the AW is
+  // accepted, because the near memory may wait for WVALID before AWREADY.
   mtc_fifo #(
       .Width(WriteTagW),
       .Depth(WriteTrackers)
-  ) u_sent (
+  ) u_issued (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(1'b0),
-      .push_i (aw_sent_i),
-      .data_i (aw_sent_tag_i),
-      .full_o (sent_full),
-      .pop_i  (sent_pop),
+      .push_i (aw_issue_i),
+      .data_i (aw_issue_tag_i),
+      .full_o (issued_full),
+      .pop_i  (issued_pop),
       .data_o (near_head_tag_o),
-      .empty_o(sent_empty),
+      .empty_o(issued_empty),
       .count_o()
   );
 
   assign near_advance = !near_valid_q || near_w_ready_i;
-  assign sent_pop = near_advance && !near_q.active && !sent_empty;
-  assign near_issue = near_q.active ? near_advance : sent_pop;
+  assign issued_pop = near_advance && !near_q.active && !issued_empty;
+  assign near_issue = near_q.active ? near_advance : issued_pop;
   assign near_slot = near_q.active ? near_q.slot : near_head_base_i;
   assign near_last = near_q.active ? (near_q.beats_left == '0) :
                      (near_head_count_i == LineCountW'(1));
 
   always_comb begin
     near_d = near_q;
-    if (sent_pop) begin
+    if (issued_pop) begin
       near_d.active     = 1'b1;
       near_d.tag        = near_head_tag_o;
       near_d.beats_left = LineW'(near_head_count_i - LineCountW'(1));
@@ -265,7 +266,7 @@ module mtc_host_write_data
   assign near_w_o.data      = slot_out.data;
 
   `MTC_ASSERT(OrderNeverFull, !(alloc_i && order_full), clk_i, rst_ni)
-  `MTC_ASSERT(SentNeverFull, !(aw_sent_i && sent_full), clk_i, rst_ni)
+  `MTC_ASSERT(IssuedNeverFull, !(aw_issue_i && issued_full), clk_i, rst_ni)
   `MTC_ASSERT(LastMatches, w_take |-> w_i.last == (host_q.beats_left == 8'd0), clk_i, rst_ni)
   `MTC_ASSERT_STABLE(NearWStable, near_w_valid_o, near_w_ready_i, near_w_o, clk_i, rst_ni)
 endmodule

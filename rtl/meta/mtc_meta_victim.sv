@@ -305,25 +305,19 @@ module mtc_meta_victim
       .count_o(wq_count)
   );
 
-  // W beats of an AW start only once that AW has been accepted
+  // W beats are offered from the cycle their AW is loaded, because the near
+  // memory may wait for WVALID before it raises AWREADY. The beats of the AW
+  // presented can then be taken before, with or after it.
   logic [BeatCountW-1:0] w_beat_q;
   logic                  w_last;
-  logic [           2:0] w_credit_q;
-  logic                  aw_fire;
 
-  assign aw_fire   = aw_valid_q && aw_ready_i;
-  assign w_valid_o = !wq_empty && (w_credit_q != '0);
+  assign w_valid_o = !wq_empty;
   assign w_last    = (w_beat_q == wq_head.beats - 1'b1);
   assign wq_pop    = w_valid_o && w_ready_i && w_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_beat_q   <= '0;
-      w_credit_q <= '0;
-    end else begin
-      if (w_valid_o && w_ready_i) w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
-      w_credit_q <= w_credit_q + 3'(aw_fire) - 3'(wq_pop);
-    end
+    if (!rst_ni) w_beat_q <= '0;
+    else if (w_valid_o && w_ready_i) w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
   end
 
   always_comb begin
@@ -482,8 +476,32 @@ module mtc_meta_victim
 
   `MTC_ASSERT(PushHasRoom, !(push_i && !push_match && full_o), clk_i, rst_ni)
   `MTC_ASSERT(BForFlight, !(b_wb && !flight_q[b_slot]), clk_i, rst_ni)
-  `MTC_ASSERT(CreditsMatchQueue, 32'(w_credit_q) <= 32'(wq_count), clk_i, rst_ni)
   `MTC_ASSERT(InitBExpected, !(init_b && init_flight_q == '0), clk_i, rst_ni)
   `MTC_ASSERT_STABLE(AwStable, aw_valid_o, aw_ready_i, aw_o, clk_i, rst_ni)
   `MTC_ASSERT_STABLE(WStable, w_valid_o, w_ready_i, w_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // AWs accepted whose last W beat is still to go. The count is -1 while the
+  // AW presented has already had its last beat taken.
+  int open_writes_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) open_writes_q <= 0;
+    else open_writes_q <= open_writes_q + int'(aw_valid_q && aw_ready_i) - int'(wq_pop);
+  end
+
+  // W queue in AW order
+  logic head_presented;
+
+  assign head_presented = aw_valid_q && open_writes_q == 0;
+
+  `MTC_ASSERT(WQueueHoldsOpenWrites, int'(wq_count) == open_writes_q + int'(aw_valid_q), clk_i,
+              rst_ni)
+  `MTC_ASSERT(WHeadBeatsMatchAw, head_presented |-> int'(wq_head.beats) == int'(aw_q.len) + 1,
+              clk_i, rst_ni)
+  `MTC_ASSERT(WHeadKindMatchesAw,
+              head_presented |-> wq_head.init == (aw_q.id[NearTagW-1-:2] == NearKindInit), clk_i,
+              rst_ni)
+  `MTC_ASSERT(WOfferedWithAw, aw_valid_o && open_writes_q >= 0 |-> w_valid_o, clk_i, rst_ni)
+`endif
 endmodule

@@ -117,6 +117,7 @@ module tb_host;
   bit  near_only = 1'b0;
   bit  single_line = 1'b0;
   bit  near_in_order = 1'b0;
+  bit  near_aw_after_w = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Pages, initial contents and error lines
@@ -860,18 +861,33 @@ module tb_host;
     axi_resp_e  resp;
   } near_b_t;
 
+  typedef struct {
+    logic [511:0] data;
+    logic [63:0]  strb;
+    bit           last;
+  } near_beat_t;
+
   near_burst_t near_reads[$];
   near_write_t near_writes[$];
+  near_beat_t  near_w_beats[$];
   near_b_t     near_bs[$];
   int          near_ar_count = 0;
   int          near_aw_count = 0;
+  int          near_w_early = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       near_rsp <= '0;
     end else begin
       automatic near_rsp_t next;
+      automatic bit aw_lucky;
       next = '0;
+
+      if (near_req.w_valid) begin
+        check(near_writes.size() != 0 ||
+              (near_req.aw_valid && near_w_beats.size() < int'(near_req.aw.len) + 1),
+              "near W beat offered for no AW presented or accepted");
+      end
 
       if (near_req.ar_valid && near_rsp.ar_ready) begin
         automatic near_burst_t burst;
@@ -900,34 +916,42 @@ module tb_host;
       end
 
       if (near_req.w_valid && near_rsp.w_ready) begin
-        if (near_writes.size() == 0) begin
-          check(1'b0, "near W beat before its AW");
-        end else begin
-          automatic longint line_addr = near_writes[0].line_addr + near_writes[0].written;
-          automatic longint host_line = line_addr - (longint'(FrameBase) >> 6);
-          near_writes[0].data.push_back(near_req.w.data);
-          near_writes[0].strb.push_back(near_req.w.strb);
-          if (bad_write_line(host_line >> 6, int'(host_line & 63))) near_writes[0].bad = 1'b1;
-          near_writes[0].written++;
-          check(near_req.w.last == (near_writes[0].written == near_writes[0].beats), "near WLAST misplaced");
-          if (near_writes[0].written == near_writes[0].beats) begin
-            automatic near_write_t done = near_writes.pop_front();
-            automatic near_b_t resp;
-            if (!done.bad) begin
-              for (int k = 0; k < done.beats; k++) begin
-                automatic logic [511:0] line = near_line(done.line_addr + k);
-                for (int lane = 0; lane < 64; lane++) begin
-                  if (done.strb[k][lane]) line[8*lane+:8] = done.data[k][8*lane+:8];
-                end
-                near_mem[done.line_addr + k] = line;
+        if (near_writes.size() == 0) near_w_early++;
+        near_w_beats.push_back('{data: near_req.w.data, strb: near_req.w.strb, last: near_req.w.last});
+      end
+
+      // Each beat goes to the oldest accepted AW still short of beats, and
+      // beats taken ahead of their AW wait for it
+      while (near_w_beats.size() != 0 && near_writes.size() != 0) begin
+        automatic near_beat_t beat = near_w_beats.pop_front();
+        automatic longint line_addr = near_writes[0].line_addr + near_writes[0].written;
+        automatic longint host_line = line_addr - (longint'(FrameBase) >> 6);
+        near_writes[0].data.push_back(beat.data);
+        near_writes[0].strb.push_back(beat.strb);
+        if (bad_write_line(host_line >> 6, int'(host_line & 63))) near_writes[0].bad = 1'b1;
+        near_writes[0].written++;
+        check(beat.last == (near_writes[0].written == near_writes[0].beats), "near WLAST misplaced");
+        if (near_writes[0].written == near_writes[0].beats) begin
+          automatic near_write_t done = near_writes.pop_front();
+          automatic near_b_t resp;
+          if (!done.bad) begin
+            for (int k = 0; k < done.beats; k++) begin
+              automatic logic [511:0] line = near_line(done.line_addr + k);
+              for (int lane = 0; lane < 64; lane++) begin
+                if (done.strb[k][lane]) line[8*lane+:8] = done.data[k][8*lane+:8];
               end
+              near_mem[done.line_addr + k] = line;
             end
-            resp.due = longint'(cycle) + $urandom_range(near_latency_min, near_latency_max);
-            resp.id = done.id;
-            resp.resp = done.bad ? RespSlverr : RespOkay;
-            near_bs.push_back(resp);
           end
+          resp.due = longint'(cycle) + $urandom_range(near_latency_min, near_latency_max);
+          resp.id = done.id;
+          resp.resp = done.bad ? RespSlverr : RespOkay;
+          near_bs.push_back(resp);
         end
+      end
+      if (near_w_beats.size() != 0) begin
+        check(near_req.aw_valid && !near_rsp.aw_ready && near_w_beats.size() <= int'(near_req.aw.len) + 1,
+              "near W beats taken ahead of any AW presented");
       end
 
       // One R beat from a random ready burst that is oldest for its ID
@@ -970,7 +994,10 @@ module tb_host;
       end
 
       next.ar_ready = ($urandom_range(0, 99) < near_ready_percent);
-      next.aw_ready = ($urandom_range(0, 99) < near_ready_percent);
+      aw_lucky = ($urandom_range(0, 99) < near_ready_percent);
+      next.aw_ready = aw_lucky && (!near_aw_after_w ||
+                                   (near_req.aw_valid && !near_rsp.aw_ready &&
+                                    (near_req.w_valid || near_w_beats.size() != 0)));
       next.w_ready = ($urandom_range(0, 99) < near_ready_percent);
       near_rsp <= next;
       check(near_req.r_ready && near_req.b_ready, "near RREADY or BREADY low after reset");
@@ -1051,6 +1078,7 @@ module tb_host;
     directed_aws.delete();
     near_reads.delete();
     near_writes.delete();
+    near_w_beats.delete();
     near_bs.delete();
     near_mem.delete();
     ref_mem.delete();
@@ -1174,6 +1202,24 @@ module tb_host;
     wait_idle(100000, "random");
     $display("random: %0d reads and %0d writes, %0d lookups, %0d retries, %0d dropped, %0d jobs",
              reads_done, writes_done, lookups, retries, stale_lookups, jobs_started);
+
+    // A near memory that raises AWREADY only a cycle after it has seen
+    // AWVALID with WVALID, or with beats of that AW already taken. Host W
+    // beats that waited for AWREADY would hang here.
+    begin
+      automatic int writes_before = writes_done;
+      automatic int early_before = near_w_early;
+      near_aw_after_w = 1'b1;
+      read_budget = 300;
+      write_budget = 600;
+      while (read_budget > 0 || write_budget > 0) @(posedge clk);
+      wait_idle(20000, "AW ready after W");
+      near_aw_after_w = 1'b0;
+      check(near_w_beats.size() == 0, "AW ready after W: near W beats left without an AW");
+      check(near_w_early > early_before, "AW ready after W: no near W beat was taken before its AW");
+      $display("AW ready after W: %0d writes, %0d near W beats taken before their AW",
+               writes_done - writes_before, near_w_early - early_before);
+    end
 
     // Full pressure on the read buffer and trackers, random bursts and then
     // single lines at the 60-cycle latency of the throughput target

@@ -149,7 +149,10 @@ module tb_meta;
 
   // ---------------------------------------------------------------------------
   // Near tier model: writes land when their B is sent, so two writes in flight
-  // to one line can land in either order
+  // to one line can land in either order. With +w_early the memory takes W
+  // beats at any time, before their AW too, and raises AWREADY only a cycle
+  // after it has seen AWVALID with WVALID or with beats of the AW already
+  // taken.
   // ---------------------------------------------------------------------------
   typedef struct {
     logic [NearTagW-1:0] id;
@@ -167,10 +170,20 @@ module tb_meta;
     longint              due;
   } write_t;
 
+  typedef struct {
+    logic [511:0] data;
+    logic [63:0]  strb;
+    bit           last;
+  } beat_t;
+
   logic [511:0] memory [longint];
   read_t        reads [$];
   write_t       writes_open [$];
   write_t       writes_done [$];
+  beat_t        beats_early [$];
+  bit           w_early = 1'b0;
+  bit           aw_seen_with_w = 1'b0;
+  int           early_beat_count = 0;
   int           read_failures [longint];
   int           write_failures [longint];
   int           random_failures [longint];
@@ -210,8 +223,13 @@ module tb_meta;
   task automatic near_drive();
     near_rsp = '0;
     near_rsp.ar_ready = ($urandom_range(0, 7) != 0);
-    near_rsp.aw_ready = ($urandom_range(0, 7) != 0);
-    near_rsp.w_ready  = (writes_open.size() != 0) && ($urandom_range(0, 5) != 0);
+    if (w_early) begin
+      near_rsp.aw_ready = aw_seen_with_w && ($urandom_range(0, 7) != 0);
+      near_rsp.w_ready  = ($urandom_range(0, 5) != 0);
+    end else begin
+      near_rsp.aw_ready = ($urandom_range(0, 7) != 0);
+      near_rsp.w_ready  = (writes_open.size() != 0) && ($urandom_range(0, 5) != 0);
+    end
 
     // One read answer, picked at random among those due
     begin
@@ -278,8 +296,38 @@ module tb_meta;
     end
   endtask
 
+  // Beats taken go to the oldest accepted AW that still needs them
+  task automatic match_beats();
+    while (beats_early.size() != 0 && writes_open.size() != 0) begin
+      beat_t beat;
+      int index;
+      beat = beats_early.pop_front();
+      index = writes_open[0].received;
+      writes_open[0].data[index] = beat.data;
+      writes_open[0].strb[index] = beat.strb;
+      writes_open[0].received++;
+      expect_true(beat.last == (writes_open[0].received == writes_open[0].beats), "W last");
+      if (writes_open[0].received == writes_open[0].beats) begin
+        write_t done;
+        done = writes_open.pop_front();
+        done.due = random_due(write_latency_min, write_latency_max);
+        writes_done.push_back(done);
+      end
+    end
+  endtask
+
   task automatic near_observe();
-    if (near_req.w_valid) expect_true(writes_open.size() != 0, "W beat only after its AW is accepted");
+    bit aw_fire;
+    bit presented_open;
+    aw_fire = near_req.aw_valid && near_rsp.aw_ready;
+    presented_open = near_req.aw_valid && beats_early.size() < int'(near_req.aw.len) + 1;
+    if (near_req.w_valid) begin
+      expect_true(writes_open.size() != 0 || presented_open, "W beat only for an AW presented or accepted");
+    end
+    if (writes_open.size() == 0 && presented_open) begin
+      expect_true(near_req.w_valid, "W offered while its AW is presented");
+    end
+    aw_seen_with_w = near_req.aw_valid && !aw_fire && (near_req.w_valid || beats_early.size() != 0);
     if (near_req.ar_valid && near_rsp.ar_ready) begin
       read_t read;
       expect_true(near_req.ar.len == 0 && near_req.ar.size == SizeLine && near_req.ar.burst == BurstIncr,
@@ -302,29 +350,25 @@ module tb_meta;
       write.beats    = int'(near_req.aw.len) + 1;
       write.received = 0;
       writes_open.push_back(write);
+      match_beats();
       near_aw_count++;
       if (line_of(write.address) == watch_line) watch_aw_count++;
     end
     if (near_req.w_valid && near_rsp.w_ready) begin
-      int beat;
-      beat = writes_open[0].received;
-      writes_open[0].data[beat] = near_req.w.data;
-      writes_open[0].strb[beat] = near_req.w.strb;
-      writes_open[0].received++;
-      expect_true(near_req.w.last == (writes_open[0].received == writes_open[0].beats), "W last");
-      if (writes_open[0].received == writes_open[0].beats) begin
-        write_t done;
-        done = writes_open.pop_front();
-        done.due = random_due(write_latency_min, write_latency_max);
-        writes_done.push_back(done);
-      end
+      if (writes_open.size() == 0) early_beat_count++;
+      beats_early.push_back('{data: near_req.w.data, strb: near_req.w.strb, last: near_req.w.last});
+      match_beats();
+    end
+    if (beats_early.size() != 0) begin
+      expect_true(near_req.aw_valid && !aw_fire && beats_early.size() <= int'(near_req.aw.len) + 1,
+                  "W beats taken ahead of any AW presented");
     end
     if (near_rsp.r_valid) expect_true(near_req.r_ready, "R accepted");
     if (near_rsp.b_valid) expect_true(near_req.b_ready, "B accepted");
   endtask
 
   function automatic bit near_idle();
-    return reads.size() == 0 && writes_open.size() == 0 && writes_done.size() == 0;
+    return reads.size() == 0 && writes_open.size() == 0 && writes_done.size() == 0 && beats_early.size() == 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -830,6 +874,8 @@ module tb_meta;
     reads.delete();
     writes_open.delete();
     writes_done.delete();
+    beats_early.delete();
+    aw_seen_with_w = 1'b0;
     for (int job = 0; job < Jobs; job++) locks[job] = '{valid: 1'b0, page: 0, kind: JobPromoteRead, abort: 1'b0};
     repeat (3) begin
       @(posedge clk);
@@ -896,7 +942,8 @@ module tb_meta;
     meta_rsp_t rsp;
     long_request(make_req(MetaFlush, 0, 7), rsp, 200000);
     expect_true(rsp.status == MetaStatOk && rsp.tag == 8'd7, "flush answer");
-    expect_true(writes_open.size() == 0 && writes_done.size() == 0, "flush answers after every B");
+    expect_true(writes_open.size() == 0 && writes_done.size() == 0 && beats_early.size() == 0,
+                "flush answers after every B");
     if (!compare) return;
     for (int page = 0; page < page_total; page++) begin
       logic [127:0] word;
@@ -1315,7 +1362,8 @@ module tb_meta;
     set_config(pages);
     long_request(make_req(MetaInit, 0, 9), rsp, 100000);
     expect_true(rsp.status == MetaStatOk && rsp.op == MetaInit && rsp.tag == 8'd9, "init answer");
-    expect_true(writes_open.size() == 0 && writes_done.size() == 0, "init answers after every B");
+    expect_true(writes_open.size() == 0 && writes_done.size() == 0 && beats_early.size() == 0,
+                "init answers after every B");
     for (int page = 0; page < 64; page++) begin
       if (page < pages) begin
         expect_true(memory_entry(page) == '0, $sformatf("entry %0d zero after init", page));
@@ -1679,6 +1727,7 @@ module tb_meta;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 40000;
     verbose = $test$plusargs("verbose");
+    w_early = $test$plusargs("w_early");
     set_config(4 * CacheSets);
     job_slot_free = '1;
     frame_avail = 1'b1;
@@ -1704,6 +1753,11 @@ module tb_meta;
     endcase
 
     run(10);
+    if (w_early) begin
+      $display("tb_meta %s: %0d W beats taken before their AW, %0d AWs in all", test_name,
+               early_beat_count, near_aw_count);
+      expect_true(early_beat_count != 0, "no W beat was taken before its AW");
+    end
     $display("tb_meta %s: %0d cycles, %0d checks, %0d errors", test_name, cycle, checks, errors);
     if (errors != 0) $fatal(1, "tb_meta %s FAILED", test_name);
     $display("tb_meta %s PASSED", test_name);
