@@ -107,9 +107,16 @@ write of a background promotion that waited 32 cycles per line would hold
 the decoder for about 2,000 cycles. Every frame write therefore joins the
 round robin at once, as demand traffic does, and its bytes still count
 against the bandwidth cap by ID bit 2. W beats follow the order in which AWs
-were granted, and the first beat of an AW may go out with it when no earlier
-write is open. Every source keeps RREADY and BREADY high, because one stalled
-source would stall every other.
+were granted. With no earlier write open, the W channel serves the AW the
+arbiter presents, so its beats can go before, with or after it. A last beat
+taken ahead of its AW is kept in a flag until the AW is taken, and such a
+write is never queued. Every source keeps RREADY and BREADY high, because one
+stalled source would stall every other, and the port's readys are the AND of
+the sources' readys, so RID and BID select nothing on the way out.
+
+Each source offers the W beats of an AW once it has loaded that AW into its
+address register, without waiting for the AW to be taken, because a near
+memory may wait for WVALID before it raises AWREADY.
 
 Host port sizes
 ---------------

@@ -592,8 +592,10 @@ bytes the host wrote. ``near_rready_o`` and ``near_bready_o`` are always high
 after reset, whenever a near transaction is outstanding. The ID carries the requesting unit in bits 7:6 (0 metadata, 1
 host, 2 allocator, 3 migration) and a unit tag in bits 5:0. Responses may
 return in any order across IDs and must be in order per ID. W beats follow the
-order of their AWs. The block never issues a W beat before its AW has been
-accepted or is being accepted in the same cycle.
+order of their AWs. WVALID never waits for AWREADY, so the near memory may
+take the beats of a write before, with or after its AW, and it may wait for
+WVALID before it raises AWREADY. No output of the block depends
+combinationally on one of its inputs (``make elab`` checks this).
 The near-port arbiter holds the grant of a stalled AR or AW, so an address
 never changes under its valid. Its order and latency are given in the
 Architecture document, section Near port sharing.

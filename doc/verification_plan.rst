@@ -40,7 +40,8 @@ Benches
        and the write buffer RAM on the register-file macro models
      - byte-level reference memory, a reference array for the RAM
    * - ``dv/tb/infra``
-     - FIFO, CRC-32, SECDED codec, near-port arbiter
+     - FIFO, CRC-32, SECDED codec, near-port arbiter against a memory that in
+       alternate phases waits for WVALID before AWREADY
      - table-driven CRC, scoreboards
 
 The test list is ``dv/tests.list``. ``make test`` builds every bench and runs
@@ -534,10 +535,12 @@ A failed, undecided or timed-out proof fails the target, except one marked
      - Engine
      - Depth
    * - ``near_arb``
-     - the near-port arbiter holds every granted address, routes every R and
-       B beat to its own source, orders W beats by AW grant, grants metadata
-       in the cycle after it waits, issues a host read after an idle cycle at
-       once and lets a lone source issue back to back
+     - the near-port arbiter holds every granted address and every offered W
+       beat, routes every R and B beat to its own source, orders W beats by
+       AW grant also when beats go before their AW, takes W only from the
+       presented AW's source when no write is open, grants metadata in the
+       cycle after it waits, issues a host read after an idle cycle at once
+       and lets a lone source issue back to back
      - full size
      - abc pdr
      - unbounded
@@ -608,8 +611,8 @@ The last ``make formal`` run, on a machine shared with other builds:
      - Result
      - Wall time (s)
    * - ``near_arb``
-     - pass
-     - 230
+     - pass (run alone)
+     - 123
    * - ``fifo``
      - pass
      - 2
@@ -669,8 +672,8 @@ each it reached 13 cycles with abc bmc3 in 399 s. Each tracker count is a
 parameter of the harness, and the unit keeps its full size in every
 simulation test.
 
-The ``near_arb`` row is from a later run of that proof alone, after the
-arbiter's grants became registers.
+The ``near_arb`` row is from a later run of that proof alone, after W beats
+were allowed to go ahead of their AW.
 
 The concurrent assertions that carry the same properties in simulation:
 
