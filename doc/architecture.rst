@@ -227,6 +227,18 @@ its registered line range in its allocation cycle. For example, a 4-byte read
 at offset 0x7c of a page waits for an older write to line 1 of the same page,
 and not for one to line 2.
 
+The AR and AW stages are compared with each other too. When a request loads
+into its stage, we compare its page and lines with the request in the other
+stage (or with the one taken in the same cycle) and keep the result in a
+flop, next to the flag that says which of the two came first. A staged
+request waits for the other stage only when that one is older and they share
+a line. Otherwise either one may allocate first, so a write that waits for a
+free tracker while the host holds BREADY low does not stop a read of another
+line, and a read that waits for slots while RREADY is low does not stop a
+write. A tracker that allocated ahead of an older staged request shares no
+line with it, so that request never takes it as a dependency, whatever age it
+assumes for it.
+
 Stage 0 reads the set from the four way RAMs (tag and entry) and from a
 masked 1R1W register file that holds every flag of the set: valid, dirty,
 referenced and incompressible for each way, and the three PLRU bits. A word

@@ -161,6 +161,19 @@ Open weaknesses
        loop 1.5 ns short. Every figure of a unit is before placement with an
        ideal clock, so the margin still has to carry the wires and buffers of
        the layout.
+   * - Host stages
+     - A staged AR or AW that shares a line with an older request in the
+       other stage waits until that request allocates, and every later AR or
+       AW of its channel waits behind it. A read of a line written by a
+       staged write therefore waits for a free write tracker, which comes
+       only when the host takes a B and the older writes have their W beats.
+       A write to a line of a staged read waits for free read slots or a read
+       tracker, which come only as the host takes R beats. AWREADY stays low
+       meanwhile, and so does WREADY once the beats of the allocated writes
+       are in, because W beats are taken only for an allocated write. Each
+       stage holds one request, and a tracker can depend only on another
+       tracker, never on a staged request, so the design has no way around
+       this.
    * - Dry page table
      - The sweep remembers at most 16 dry pages. Beyond that, the pages
        left out are compressed again on every turn that reaches them and

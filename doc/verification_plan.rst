@@ -581,9 +581,11 @@ A failed, undecided or timed-out proof fails the target, except one marked
      - unbounded
    * - ``host``
      - R beats of one burst are never split, the bursts of one ID start in AR
-       order, B responses of one ID leave in AW order, and a read of a line
-       with an older write outstanding is not looked up until that write can
-       no longer change memory
+       order, B responses of one ID leave in AW order, a read of a line with
+       an older write outstanding, staged or allocated, is not looked up
+       until that write can no longer change memory, and a staged AR or AW
+       waits for the other stage only when that one is older and shares a
+       line, and never allocates ahead of such a one
      - 4 read and 4 write trackers with 4 line slots each, two IDs, two
        pages of two lines, bursts of one or two lines
      - abc bmc3
@@ -704,7 +706,10 @@ The concurrent assertions that carry the same properties in simulation:
    * - ``host``
      - ``mtc_host``
      - ``BurstNotSplit``, ``ReadIdOrder``, ``WriteIdOrder`` (every
-       transaction), ``ReadWaitsForOlderWrite`` (one watched write and read)
+       transaction), ``ReadWaitsForOlderWrite`` and ``WriteWaitsForOlderRead``
+       (one watched pair each), ``StageOrderKept``, ``StageTouchKept``,
+       ``ReadHeldByOlderTouch``, ``WriteHeldByOlderTouch``,
+       ``ReadNotAheadOfTouch``, ``WriteNotAheadOfTouch`` (every staged pair)
    * - ``alloc``
      - ``mtc_alloc``
      - ``NoSecondHandOut`` (the last slot handed out of each class, until its
@@ -818,7 +823,9 @@ fault, never committed:
    * - ``host``
      - a read eligible for R without waiting for the older read of its ID, a
        read allocated with no hazard dependencies, a B sent without waiting
-       for the older write of its ID (each found within 7 cycles)
+       for the older write of its ID, a staged AR held behind any older
+       staged AW, a staged AW never held behind a staged AR (each found
+       within 7 cycles)
    * - ``alloc_prefetch``
      - a pop from entry 31 that leaves its valid bit set (27 s)
    * - ``alloc_slot_mixed``

@@ -1,8 +1,9 @@
 // Formal harness of the host port at 4 read and 4 write trackers with 4 line
 // slots each. Two watched reads, two watched writes and one watched
-// write-read pair carry the ordering and hazard properties. The metadata unit
-// answers each lookup two cycles after its handshake, and the near memory
-// answers only trackers waiting for it.
+// write-read pair carry the ordering and hazard properties, and a model of
+// the stage order checks when one stage may wait for the other. The
+// metadata unit answers each lookup two cycles after its handshake, and the
+// near memory answers only trackers waiting for it.
 module fv_host
   import mtc_pkg::*;
 #(
@@ -301,25 +302,67 @@ module fv_host
     end
   end
 
-  // Watched hazard: a write and a read of the same line accepted after it.
-  // The read must not be looked up until the write can no longer change
-  // memory.
+  // Stage order rebuilt from the handshakes, with an AW taken in the same
+  // cycle as an AR counted first, and the line overlap of the two stages
+  logic             ar_taken;
+  logic             aw_taken;
+  logic [7:0]       accept_serial_q;
+  logic [7:0]       rd_serial_q;
+  logic [7:0]       wr_serial_q;
+  logic             both_staged;
+  logic             read_first;
+  logic             stages_touch;
+  host_txn_t        rd_stage;
+  host_txn_t        wr_stage;
+
+  assign ar_taken = ar_valid_i && ar_ready;
+  assign aw_taken = aw_valid_i && aw_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_serial_q <= '0;
+      rd_serial_q     <= '0;
+      wr_serial_q     <= '0;
+    end else begin
+      accept_serial_q <= accept_serial_q + 8'(aw_taken) + 8'(ar_taken);
+      if (aw_taken) wr_serial_q <= accept_serial_q;
+      if (ar_taken) rd_serial_q <= accept_serial_q + 8'(aw_taken);
+    end
+  end
+
+  assign rd_stage     = u_host.u_read.stage_q;
+  assign wr_stage     = u_host.u_write.stage_q;
+  assign both_staged  = u_host.rd_stage_valid && u_host.wr_stage_valid;
+  assign read_first   = 8'(wr_serial_q - rd_serial_q) < 8'd128;
+  assign stages_touch = rd_stage.page == wr_stage.page && rd_stage.first <= wr_stage.last
+                      && wr_stage.first <= rd_stage.last;
+
+  // Watched hazard: a write and a read of the same line accepted with it or
+  // after it, while the write waits in its stage or later. The read must not
+  // be looked up until the write can no longer change memory.
   logic                 hazard_write_q;
+  logic                 hazard_write_placed_q;
   logic [WriteTagW-1:0] hazard_write_tag_q;
   logic [PageW-1:0]     hazard_page_q;
   logic [LineW-1:0]     hazard_line_q;
   logic                 hazard_read_q;
   logic                 hazard_read_new;
   logic [ReadTagW-1:0]  hazard_read_tag_q;
+  logic                 hazard_write_start;
+  logic [PageW-1:0]     hazard_page;
+  logic [LineW-1:0]     hazard_line;
   logic                 hazard_write_done;
   logic                 read_lookup_new;
   logic                 read_lookup_replay;
 
-  assign hazard_write_done = hazard_write_q && u_host.wr_done[hazard_write_tag_q];
-  assign hazard_read_new = u_host.u_read.ar_ready_o && ar_valid_i && hazard_write_q
-                         && !hazard_read_q && ar_i.addr[HostAddrW-1:12] == hazard_page_q
-                         && ar_i.addr[11:6] <= hazard_line_q
-                         && ar_i.addr[11:6] + 6'(ar_i.len) >= hazard_line_q;
+  assign hazard_write_start = !hazard_write_q && aw_taken && watch_i;
+  assign hazard_page = hazard_write_q ? hazard_page_q : aw_i.addr[HostAddrW-1:12];
+  assign hazard_line = hazard_write_q ? hazard_line_q : aw_i.addr[11:6];
+  assign hazard_write_done = hazard_write_placed_q && u_host.wr_done[hazard_write_tag_q];
+  assign hazard_read_new = ar_taken && (hazard_write_q || hazard_write_start)
+                         && !hazard_read_q && ar_i.addr[HostAddrW-1:12] == hazard_page
+                         && ar_i.addr[11:6] <= hazard_line
+                         && ar_i.addr[11:6] + 6'(ar_i.len) >= hazard_line;
   logic hazard_read_staged_q;
 
   // A fresh lookup is shown in the cycle the read is allocated
@@ -330,24 +373,29 @@ module fv_host
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hazard_write_q       <= 1'b0;
-      hazard_write_tag_q   <= '0;
-      hazard_page_q        <= '0;
-      hazard_line_q        <= '0;
-      hazard_read_q        <= 1'b0;
-      hazard_read_staged_q <= 1'b0;
-      hazard_read_tag_q    <= '0;
+      hazard_write_q        <= 1'b0;
+      hazard_write_placed_q <= 1'b0;
+      hazard_write_tag_q    <= '0;
+      hazard_page_q         <= '0;
+      hazard_line_q         <= '0;
+      hazard_read_q         <= 1'b0;
+      hazard_read_staged_q  <= 1'b0;
+      hazard_read_tag_q     <= '0;
     end else begin
       if (hazard_write_done) begin
-        hazard_write_q       <= 1'b0;
-        hazard_read_q        <= 1'b0;
-        hazard_read_staged_q <= 1'b0;
+        hazard_write_q        <= 1'b0;
+        hazard_write_placed_q <= 1'b0;
+        hazard_read_q         <= 1'b0;
+        hazard_read_staged_q  <= 1'b0;
       end else begin
-        if (!hazard_write_q && u_host.wr_alloc && watch_i) begin
-          hazard_write_q     <= 1'b1;
-          hazard_write_tag_q <= write_tag;
-          hazard_page_q      <= u_host.u_write.stage_q.page;
-          hazard_line_q      <= u_host.u_write.stage_q.first;
+        if (hazard_write_start) begin
+          hazard_write_q <= 1'b1;
+          hazard_page_q  <= aw_i.addr[HostAddrW-1:12];
+          hazard_line_q  <= aw_i.addr[11:6];
+        end
+        if (hazard_write_q && !hazard_write_placed_q && u_host.wr_alloc) begin
+          hazard_write_placed_q <= 1'b1;
+          hazard_write_tag_q    <= write_tag;
         end
         if (hazard_read_new) hazard_read_staged_q <= 1'b1;
         if (hazard_read_staged_q && !hazard_read_q && read_alloc) begin
@@ -365,6 +413,14 @@ module fv_host
       if (younger_read_q && read_start) assert (read_start_tag != younger_read_tag_q);
       if (younger_write_q && write_release) assert (write_release_tag != younger_write_tag_q);
       if (!hazard_write_done) assert (!read_lookup_new && !read_lookup_replay);
+      if (both_staged) assert (u_host.read_older_q == read_first);
+      if (both_staged) assert (u_host.stages_touch_q == stages_touch);
+      if (u_host.rd_stage_valid && u_host.rd_hold) assert (u_host.wr_stage_valid && !read_first
+                                                          && stages_touch);
+      if (u_host.wr_stage_valid && u_host.wr_hold) assert (u_host.rd_stage_valid && read_first
+                                                          && stages_touch);
+      if (both_staged && !read_first && stages_touch && read_alloc) assert (write_alloc);
+      if (both_staged && read_first && stages_touch) assert (!write_alloc);
     end
   end
 endmodule

@@ -130,6 +130,9 @@ module mtc_host
   logic      [        PageW-1:0]             rd_alloc_page;
   logic      [        LineW-1:0]             rd_alloc_first;
   logic      [        LineW-1:0]             rd_alloc_last;
+  logic      [        PageW-1:0]             rd_accept_page;
+  logic      [        LineW-1:0]             rd_accept_first;
+  logic      [        LineW-1:0]             rd_accept_last;
   logic                                      rd_new;
   logic      [     ReadTagW-1:0]             rd_new_tag;
   logic      [        PageW-1:0]             rd_new_page;
@@ -159,6 +162,9 @@ module mtc_host
   logic      [        PageW-1:0]             wr_alloc_page;
   logic      [        LineW-1:0]             wr_alloc_first;
   logic      [        LineW-1:0]             wr_alloc_last;
+  logic      [        PageW-1:0]             wr_accept_page;
+  logic      [        LineW-1:0]             wr_accept_first;
+  logic      [        LineW-1:0]             wr_accept_last;
   logic                                      wr_new;
   logic      [    WriteTagW-1:0]             wr_new_tag;
   logic      [        PageW-1:0]             wr_new_page;
@@ -184,6 +190,7 @@ module mtc_host
   logic                                      wr_stage_valid;
   logic                                      wr_alloc_any;
   logic                                      read_older_q;
+  logic                                      stages_touch_q;
   logic      [         TagW-1:0]             issue_tag;
   logic                                      rd_queued;
   logic                                      wr_queued;
@@ -235,6 +242,9 @@ module mtc_host
       .alloc_page_o    (rd_alloc_page),
       .alloc_first_o   (rd_alloc_first),
       .alloc_last_o    (rd_alloc_last),
+      .accept_page_o   (rd_accept_page),
+      .accept_first_o  (rd_accept_first),
+      .accept_last_o   (rd_accept_last),
       .new_lookup_o    (rd_new),
       .new_tag_o       (rd_new_tag),
       .new_page_o      (rd_new_page),
@@ -306,6 +316,9 @@ module mtc_host
       .alloc_page_o       (wr_alloc_page),
       .alloc_first_o      (wr_alloc_first),
       .alloc_last_o       (wr_alloc_last),
+      .accept_page_o      (wr_accept_page),
+      .accept_first_o     (wr_accept_first),
+      .accept_last_o      (wr_accept_last),
       .new_lookup_o       (wr_new),
       .new_tag_o          (wr_new_tag),
       .new_page_o         (wr_new_page),
@@ -340,30 +353,64 @@ module mtc_host
   );
 
   // Acceptance order between the AR and AW stages. Hazards are resolved in
-  // handshake order, so a stage never allocates ahead of an older one in the
-  // other stage. An AR and an AW taken in the same cycle count as write
-  // first, and may then allocate together.
+  // handshake order, so a stage waits for an older one in the other stage
+  // when the two share a line, and either may allocate first otherwise. An
+  // AR and an AW taken in the same cycle count as write first, and may then
+  // allocate together.
+  //
+  // The line compare is made when a stage loads, against the request taken
+  // with it or the content of the other stage, and kept in a flop. This
+  // keeps it out of the allocation path, which already sets the lookup
+  // request timing.
   logic ar_taken;
   logic aw_taken;
   logic rd_stays;
   logic wr_stays;
+  logic touch_both;
+  logic touch_ar;
+  logic touch_aw;
+
+  function automatic logic touches(input logic [PageW-1:0] a_page, input logic [LineW-1:0] a_first,
+                                   input logic [LineW-1:0] a_last, input logic [PageW-1:0] b_page,
+                                   input logic [LineW-1:0] b_first, input logic [LineW-1:0] b_last);
+    return a_page == b_page && !(a_last < b_first || b_last < a_first);
+  endfunction
 
   assign ar_taken = ar_valid_i && ar_ready_o;
   assign aw_taken = aw_valid_i && aw_ready_o;
   assign rd_stays = rd_stage_valid && !ar_ready_o;
   assign wr_stays = wr_stage_valid && !aw_ready_o;
-  assign rd_hold  = wr_stage_valid && !read_older_q && !wr_alloc_any;
-  assign wr_hold  = rd_stage_valid && read_older_q;
+  assign rd_hold = wr_stage_valid && !read_older_q && stages_touch_q && !wr_alloc_any;
+  assign wr_hold = rd_stage_valid && read_older_q && stages_touch_q;
+
+  assign touch_both = touches(
+      rd_accept_page,
+      rd_accept_first,
+      rd_accept_last,
+      wr_accept_page,
+      wr_accept_first,
+      wr_accept_last
+  );
+  assign touch_ar = touches(
+      rd_accept_page, rd_accept_first, rd_accept_last, wr_alloc_page, wr_alloc_first, wr_alloc_last
+  );
+  assign touch_aw = touches(
+      wr_accept_page, wr_accept_first, wr_accept_last, rd_alloc_page, rd_alloc_first, rd_alloc_last
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_older_q <= 1'b0;
+      read_older_q   <= 1'b0;
+      stages_touch_q <= 1'b0;
     end else if (ar_taken && aw_taken) begin
-      read_older_q <= 1'b0;
+      read_older_q   <= 1'b0;
+      stages_touch_q <= touch_both;
     end else if (ar_taken) begin
-      read_older_q <= !wr_stays;
+      read_older_q   <= !wr_stays;
+      stages_touch_q <= touch_ar;
     end else if (aw_taken) begin
-      read_older_q <= rd_stays;
+      read_older_q   <= rd_stays;
+      stages_touch_q <= touch_aw;
     end
   end
 
@@ -641,8 +688,8 @@ module mtc_host
 `ifndef SYNTHESIS
   // Ordering. R beats of one burst are never split by another burst, a read
   // starts its beats only when no older read of its ID is left, and a write
-  // answers only when no older write of its ID is left. Trackers are stamped
-  // in allocation order, which is the order of the handshakes.
+  // answers only when no older write of its ID is left. Trackers of one kind
+  // are stamped in allocation order, which is the order of their handshakes.
   localparam int unsigned StampW = 16;
 
   logic                                 r_open_q;
@@ -699,48 +746,104 @@ module mtc_host
   `MTC_ASSERT(ReadIdOrder, u_read.u_data.pick_take_o |-> !rd_older_same_id, clk_i, rst_ni)
   `MTC_ASSERT(WriteIdOrder, u_write.release_valid |-> !wr_older_same_id, clk_i, rst_ni)
 
-  // Hazard. One write that looks its page up is watched at a time, and so is
-  // the first read of its line accepted after it. That read is not looked up
-  // before the write can no longer change memory.
+  // Stage order and overlap, rebuilt from the handshakes and the staged
+  // lines. An AW taken in the same cycle as an AR gets the lower serial. A
+  // stage is held only by an older stage that shares a line with it, and it
+  // never allocates ahead of one.
+  logic [31:0] accept_serial_q;
+  logic [31:0] rd_serial_q;
+  logic [31:0] wr_serial_q;
+  logic        both_staged;
+  logic        read_first;
+  logic        stages_touch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_serial_q <= '0;
+      rd_serial_q     <= '0;
+      wr_serial_q     <= '0;
+    end else begin
+      accept_serial_q <= accept_serial_q + 32'(aw_taken) + 32'(ar_taken);
+      if (aw_taken) wr_serial_q <= accept_serial_q;
+      if (ar_taken) rd_serial_q <= accept_serial_q + 32'(aw_taken);
+    end
+  end
+
+  assign both_staged = rd_stage_valid && wr_stage_valid;
+  assign read_first = 32'(wr_serial_q - rd_serial_q) < 32'h8000_0000;
+  assign stages_touch = touches(
+      rd_alloc_page, rd_alloc_first, rd_alloc_last, wr_alloc_page, wr_alloc_first, wr_alloc_last
+  );
+
+  `MTC_ASSERT(StageOrderKept, both_staged |-> read_older_q == read_first, clk_i, rst_ni)
+  `MTC_ASSERT(StageTouchKept, both_staged |-> stages_touch_q == stages_touch, clk_i, rst_ni)
+  `MTC_ASSERT(ReadHeldByOlderTouch,
+              rd_stage_valid && rd_hold |-> wr_stage_valid && !read_first && stages_touch, clk_i,
+              rst_ni)
+  `MTC_ASSERT(WriteHeldByOlderTouch,
+              wr_stage_valid && wr_hold |-> rd_stage_valid && read_first && stages_touch, clk_i,
+              rst_ni)
+  `MTC_ASSERT(ReadNotAheadOfTouch,
+              both_staged && !read_first && stages_touch && u_read.alloc |-> u_write.alloc, clk_i,
+              rst_ni)
+  `MTC_ASSERT(WriteNotAheadOfTouch, !(both_staged && read_first && stages_touch && u_write.alloc),
+              clk_i, rst_ni)
+
+  // Hazard. One write is watched at a time from its handshake, and so is the
+  // first read of its first line accepted with it or after it, which may be
+  // taken while the write still waits in its stage. That read is not looked
+  // up before the write can no longer change memory.
   logic                 hazard_write_q;
+  logic                 hazard_write_placed_q;
   logic [WriteTagW-1:0] hazard_write_tag_q;
   logic [    PageW-1:0] hazard_page_q;
   logic [    LineW-1:0] hazard_line_q;
   logic                 hazard_read_staged_q;
   logic                 hazard_read_q;
   logic [ ReadTagW-1:0] hazard_read_tag_q;
+  logic                 hazard_write_start;
+  logic [    PageW-1:0] hazard_page;
+  logic [    LineW-1:0] hazard_line;
   logic                 hazard_write_done;
   logic                 hazard_read_new;
   logic                 hazard_lookup;
 
-  assign hazard_write_done = hazard_write_q && wr_done[hazard_write_tag_q];
-  assign hazard_read_new   = ar_taken && hazard_write_q && !hazard_read_staged_q
-                           && ar_i.addr[HostAddrW-1:12] == hazard_page_q
-                           && u_read.decoded.first <= hazard_line_q
-                           && u_read.decoded.last >= hazard_line_q;
-  assign hazard_lookup     = (hazard_read_q && ((rd_new && rd_new_tag == hazard_read_tag_q)
-                           || (rd_issue && issue_tag[ReadTagW-1:0] == hazard_read_tag_q)))
-                           || (hazard_read_staged_q && !hazard_read_q && u_read.alloc && rd_new);
+  assign hazard_write_start = !hazard_write_q && aw_taken && cfg_q.enable
+                            && {1'b0, wr_accept_page} < cfg_q.page_count;
+  assign hazard_page = hazard_write_q ? hazard_page_q : wr_accept_page;
+  assign hazard_line = hazard_write_q ? hazard_line_q : wr_accept_first;
+  assign hazard_write_done = hazard_write_placed_q && wr_done[hazard_write_tag_q];
+  assign hazard_read_new    = ar_taken && (hazard_write_q || hazard_write_start)
+                            && !hazard_read_staged_q && rd_accept_page == hazard_page
+                            && rd_accept_first <= hazard_line && rd_accept_last >= hazard_line;
+  assign hazard_lookup      = (hazard_read_q && ((rd_new && rd_new_tag == hazard_read_tag_q)
+                            || (rd_issue && issue_tag[ReadTagW-1:0] == hazard_read_tag_q)))
+                            || (hazard_read_staged_q && !hazard_read_q && u_read.alloc && rd_new);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hazard_write_q       <= 1'b0;
-      hazard_write_tag_q   <= '0;
-      hazard_page_q        <= '0;
-      hazard_line_q        <= '0;
-      hazard_read_staged_q <= 1'b0;
-      hazard_read_q        <= 1'b0;
-      hazard_read_tag_q    <= '0;
+      hazard_write_q        <= 1'b0;
+      hazard_write_placed_q <= 1'b0;
+      hazard_write_tag_q    <= '0;
+      hazard_page_q         <= '0;
+      hazard_line_q         <= '0;
+      hazard_read_staged_q  <= 1'b0;
+      hazard_read_q         <= 1'b0;
+      hazard_read_tag_q     <= '0;
     end else if (hazard_write_done) begin
-      hazard_write_q       <= 1'b0;
-      hazard_read_staged_q <= 1'b0;
-      hazard_read_q        <= 1'b0;
+      hazard_write_q        <= 1'b0;
+      hazard_write_placed_q <= 1'b0;
+      hazard_read_staged_q  <= 1'b0;
+      hazard_read_q         <= 1'b0;
     end else begin
-      if (!hazard_write_q && wr_alloc) begin
-        hazard_write_q     <= 1'b1;
-        hazard_write_tag_q <= wr_alloc_tag;
-        hazard_page_q      <= u_write.stage_q.page;
-        hazard_line_q      <= u_write.stage_q.first;
+      if (hazard_write_start) begin
+        hazard_write_q <= 1'b1;
+        hazard_page_q  <= wr_accept_page;
+        hazard_line_q  <= wr_accept_first;
+      end
+      if (hazard_write_q && !hazard_write_placed_q && wr_alloc) begin
+        hazard_write_placed_q <= 1'b1;
+        hazard_write_tag_q    <= wr_alloc_tag;
       end
       if (hazard_read_new) hazard_read_staged_q <= 1'b1;
       if (hazard_read_staged_q && !hazard_read_q && u_read.alloc) begin
@@ -751,5 +854,64 @@ module mtc_host
   end
 
   `MTC_ASSERT(ReadWaitsForOlderWrite, !(hazard_lookup && !hazard_write_done), clk_i, rst_ni)
+
+  // The reverse hazard, watched the same way. The first write to the first
+  // line of a watched read, accepted after it, is not looked up before the
+  // read has all its data.
+  logic                 war_read_q;
+  logic                 war_read_placed_q;
+  logic [ ReadTagW-1:0] war_read_tag_q;
+  logic [    PageW-1:0] war_page_q;
+  logic [    LineW-1:0] war_line_q;
+  logic                 war_write_staged_q;
+  logic                 war_write_q;
+  logic [WriteTagW-1:0] war_write_tag_q;
+  logic                 war_read_done;
+  logic                 war_write_new;
+  logic                 war_lookup;
+
+  assign war_read_done = war_read_placed_q && rd_done[war_read_tag_q];
+  assign war_write_new = aw_taken && war_read_q && !war_write_staged_q
+                       && wr_accept_page == war_page_q
+                       && wr_accept_first <= war_line_q && wr_accept_last >= war_line_q;
+  assign war_lookup    = (war_write_q && ((wr_new && wr_new_tag == war_write_tag_q)
+                       || (wr_issue && issue_tag[WriteTagW-1:0] == war_write_tag_q)))
+                       || (war_write_staged_q && !war_write_q && u_write.alloc && wr_new);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      war_read_q         <= 1'b0;
+      war_read_placed_q  <= 1'b0;
+      war_read_tag_q     <= '0;
+      war_page_q         <= '0;
+      war_line_q         <= '0;
+      war_write_staged_q <= 1'b0;
+      war_write_q        <= 1'b0;
+      war_write_tag_q    <= '0;
+    end else if (war_read_done) begin
+      war_read_q         <= 1'b0;
+      war_read_placed_q  <= 1'b0;
+      war_write_staged_q <= 1'b0;
+      war_write_q        <= 1'b0;
+    end else begin
+      if (!war_read_q && ar_taken && cfg_q.enable && {1'b0, rd_accept_page} < cfg_q.page_count)
+      begin
+        war_read_q <= 1'b1;
+        war_page_q <= rd_accept_page;
+        war_line_q <= rd_accept_first;
+      end
+      if (war_read_q && !war_read_placed_q && rd_alloc) begin
+        war_read_placed_q <= 1'b1;
+        war_read_tag_q    <= rd_alloc_tag;
+      end
+      if (war_write_new) war_write_staged_q <= 1'b1;
+      if (war_write_staged_q && !war_write_q && u_write.alloc) begin
+        war_write_q     <= 1'b1;
+        war_write_tag_q <= u_write.alloc_tag;
+      end
+    end
+  end
+
+  `MTC_ASSERT(WriteWaitsForOlderRead, !(war_lookup && !war_read_done), clk_i, rst_ni)
 `endif
 endmodule

@@ -52,6 +52,9 @@ module mtc_host_read
     output logic [       PageW-1:0]             alloc_page_o,
     output logic [       LineW-1:0]             alloc_first_o,
     output logic [       LineW-1:0]             alloc_last_o,
+    output logic [       PageW-1:0]             accept_page_o,
+    output logic [       LineW-1:0]             accept_first_o,
+    output logic [       LineW-1:0]             accept_last_o,
 
     // metadata lookups
     output logic                          new_lookup_o,
@@ -212,8 +215,9 @@ module mtc_host_read
   assign ar_ready_o = active_i && (!stage_valid_q || alloc);
   assign ar_taken = ar_valid_i && ar_ready_o;
 
-  // Page count, enable and older overlapping writes. Writes allocated while
-  // the AR waits are older, because the stages allocate in handshake order.
+  // Page count, enable and older overlapping writes. A write allocated while
+  // the AR waits is taken as older. A younger one can allocate ahead of the
+  // AR only when the two share no line, so it never becomes a dependency.
   mtc_host_stage #(
       .N         (WriteTrackers),
       .NewIsOlder(1'b1)
@@ -285,6 +289,9 @@ module mtc_host_read
   assign alloc_page_o = stage_q.page;
   assign alloc_first_o = stage_q.first;
   assign alloc_last_o = stage_q.last;
+  assign accept_page_o = decoded.page;
+  assign accept_first_o = decoded.first;
+  assign accept_last_o = decoded.last;
   assign new_tag_o = alloc_tag;
   assign new_page_o = stage_q.page;
   assign new_first_o = stage_q.first;

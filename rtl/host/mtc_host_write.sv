@@ -56,6 +56,9 @@ module mtc_host_write
     output logic [        PageW-1:0]             alloc_page_o,
     output logic [        LineW-1:0]             alloc_first_o,
     output logic [        LineW-1:0]             alloc_last_o,
+    output logic [        PageW-1:0]             accept_page_o,
+    output logic [        LineW-1:0]             accept_first_o,
+    output logic [        LineW-1:0]             accept_last_o,
 
     // metadata lookups
     output logic                           new_lookup_o,
@@ -189,8 +192,9 @@ module mtc_host_write
 
   // Page count, enable and older overlapping reads and writes. A read or
   // write allocated in the handshake cycle is older. A read allocated while
-  // the AW waits is older too, but one allocated in the same cycle as the
-  // write is younger and is left out.
+  // the AW waits is taken as older, and one allocated in the same cycle as
+  // the write as younger. Either guess can be wrong only for a read that
+  // shares no line with the AW, so it never becomes a dependency.
   logic alloc_read_waits;
   logic alloc_write_waits;
 
@@ -293,12 +297,16 @@ module mtc_host_write
   assign new_first_o = stage_q.first;
   assign new_last_o = stage_q.last;
 
-  // A write allocated this cycle is older than a read allocated with it
+  // A write allocated this cycle counts as older than a read allocated with
+  // it. When it is in fact younger, the two share no line.
   assign alloc_o = alloc && !alloc_decerr && !alloc_disabled;
   assign alloc_tag_o = alloc_tag;
   assign alloc_page_o = stage_q.page;
   assign alloc_first_o = stage_q.first;
   assign alloc_last_o = stage_q.last;
+  assign accept_page_o = decoded.page;
+  assign accept_first_o = decoded.first;
+  assign accept_last_o = decoded.last;
 
   // Slots are taken when the W beats of a write start, and go back after the
   // last near W beat, or once a write without memory access has all its W

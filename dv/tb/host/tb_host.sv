@@ -17,6 +17,13 @@ module tb_host;
     ClassOutside
   } page_class_e;
 
+  // Lines of the backpressure phase that share no line with the staged
+  // request, on another page and on the same page
+  localparam longint UnrelatedReadPage[2] = '{5, 1};
+  localparam int UnrelatedReadLine[2] = '{3, 40};
+  localparam longint UnrelatedWritePage[2] = '{4, 3};
+  localparam int UnrelatedWriteLine[2] = '{0, 1};
+
   localparam int unsigned TestPages = 13;
   localparam int unsigned OutsidePage = 20;
 
@@ -114,6 +121,9 @@ module tb_host;
   int  near_latency_min = 5;
   int  near_latency_max = 40;
   bit  hold_w = 1'b0;
+  bit  hold_r = 1'b0;
+  bit  hold_b = 1'b0;
+  bit  stall_bursts = 1'b0;
   bit  near_only = 1'b0;
   bit  single_line = 1'b0;
   bit  near_in_order = 1'b0;
@@ -276,6 +286,19 @@ module tb_host;
     return ax;
   endfunction
 
+  // A full-line INCR burst over lines first to first + lines - 1 of a page
+  function automatic host_ax_t line_ax(input int id, input longint page, input int first,
+                                       input int lines);
+    host_ax_t ax;
+    ax = '0;
+    ax.id = 8'(id);
+    ax.addr = HostAddrW'(page * 4096 + longint'(first) * 64);
+    ax.size = SizeLine;
+    ax.burst = BurstIncr;
+    ax.len = 8'(lines - 1);
+    return ax;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Expected responses
   // ---------------------------------------------------------------------------
@@ -413,6 +436,10 @@ module tb_host;
   host_ax_t directed_ars[$];
   host_ax_t directed_aws[$];
 
+  // Stretches of RREADY, BREADY or W held off, with stall_bursts
+  int stall_left[3] = '{0, 0, 0};
+  bit stalled[3];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_valid <= 1'b0;
@@ -421,6 +448,12 @@ module tb_host;
       r_ready <= 1'b0;
       b_ready <= 1'b0;
     end else begin
+      for (int k = 0; k < 3; k++) begin
+        if (stall_left[k] > 0) stall_left[k]--;
+        else if (stall_bursts && $urandom_range(0, 999) < 4) stall_left[k] = $urandom_range(50, 400);
+        stalled[k] = stall_left[k] > 0;
+      end
+
       // Writes first: an AR and an AW taken together count as write first
       if (aw_valid && aw_ready) accept_write(aw);
       if (ar_valid && ar_ready) accept_read(ar);
@@ -450,14 +483,14 @@ module tb_host;
       end
       if (!w_valid || w_ready) begin
         w_valid <= 1'b0;
-        if (w_queue.size() > 0 && !hold_w &&
+        if (w_queue.size() > 0 && !hold_w && !stalled[2] &&
             $urandom_range(0, 99) < w_valid_percent) begin
           w <= w_queue[0];
           w_valid <= 1'b1;
         end
       end
-      r_ready <= ($urandom_range(0, 99) < host_ready_percent);
-      b_ready <= ($urandom_range(0, 99) < host_ready_percent);
+      r_ready <= !hold_r && !stalled[0] && ($urandom_range(0, 99) < host_ready_percent);
+      b_ready <= !hold_b && !stalled[1] && ($urandom_range(0, 99) < host_ready_percent);
     end
   end
 
@@ -1364,6 +1397,115 @@ module tb_host;
       retry_percent = 10;
       meta_ready_percent = 85;
     end
+
+    // Backpressure in one direction against requests of the other. BREADY is
+    // held low until every write tracker and the B register are full and one
+    // more AW waits in its stage, then W is withheld with the trackers full,
+    // then RREADY is held low with every read slot taken and one more AR
+    // staged. Requests that share no line with the staged one must complete
+    // meanwhile. One that shares a line waits, and the reference model checks
+    // that its data follows the acceptance order.
+    retry_percent = 0;
+    meta_ready_percent = 100;
+    near_ready_percent = 100;
+    host_ready_percent = 100;
+    near_latency_min = 5;
+    near_latency_max = 20;
+    begin
+      automatic int reads_before;
+      automatic int writes_before;
+      automatic int waited;
+
+      // BREADY low, 32 trackers and the B register full, one AW staged
+      hold_b = 1'b1;
+      for (int k = 0; k < WriteTrackers + 2; k++) directed_aws.push_back(line_ax(1, 1, k, 1));
+      repeat (600) @(posedge clk);
+      check(writes_open == WriteTrackers + 2 && w_queue.size() == 1 && b_valid && !aw_valid,
+            $sformatf("B held: %0d writes open and %0d W beats left, expected %0d and 1",
+                      writes_open, w_queue.size(), WriteTrackers + 2));
+      for (int k = 0; k < 2; k++) begin
+        reads_before = reads_done;
+        directed_ars.push_back(line_ax(2, UnrelatedReadPage[k], UnrelatedReadLine[k], 1));
+        waited = 0;
+        while (reads_done == reads_before && waited < 1000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(reads_done > reads_before,
+              $sformatf("B held: a read of page %0d line %0d waits for a staged write to page 1",
+                        UnrelatedReadPage[k], UnrelatedReadLine[k]));
+      end
+      directed_ars.push_back(line_ax(2, 1, WriteTrackers + 1, 1));
+      repeat (300) @(posedge clk);
+      hold_b = 1'b0;
+      wait_idle(5000, "B held");
+
+      // W withheld, 32 trackers full, one AW staged
+      hold_w = 1'b1;
+      for (int k = 0; k < WriteTrackers + 1; k++) directed_aws.push_back(line_ax(3, 1, k, 1));
+      repeat (300) @(posedge clk);
+      check(writes_open == WriteTrackers + 1 && !aw_valid,
+            $sformatf("W held: %0d writes open, not %0d", writes_open, WriteTrackers + 1));
+      for (int k = 0; k < 2; k++) begin
+        reads_before = reads_done;
+        directed_ars.push_back(line_ax(4, UnrelatedReadPage[k], UnrelatedReadLine[k], 1));
+        waited = 0;
+        while (reads_done == reads_before && waited < 1000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(reads_done > reads_before,
+              $sformatf("W held: a read of page %0d line %0d waits for W beats of page 1",
+                        UnrelatedReadPage[k], UnrelatedReadLine[k]));
+      end
+      directed_ars.push_back(line_ax(4, 1, WriteTrackers, 1));
+      repeat (300) @(posedge clk);
+      hold_w = 1'b0;
+      wait_idle(5000, "W held");
+
+      // RREADY low, every read slot taken, one AR staged
+      hold_r = 1'b1;
+      directed_ars.push_back(line_ax(5, 2, 0, ReadSlots));
+      directed_ars.push_back(line_ax(6, 3, 0, 1));
+      while (directed_ars.size() != 0 || ar_valid) @(posedge clk);
+      repeat (100) @(posedge clk);
+      check(reads_open == 2 && r_valid, $sformatf("R held: %0d reads open, not 2", reads_open));
+      for (int k = 0; k < 2; k++) begin
+        writes_before = writes_done;
+        directed_aws.push_back(line_ax(7, UnrelatedWritePage[k], UnrelatedWriteLine[k], 1));
+        waited = 0;
+        while (writes_done == writes_before && waited < 1000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(writes_done > writes_before,
+              $sformatf("R held: a write to page %0d line %0d waits for a staged read of page 3",
+                        UnrelatedWritePage[k], UnrelatedWriteLine[k]));
+      end
+      directed_aws.push_back(line_ax(7, 3, 0, 1));
+      repeat (300) @(posedge clk);
+      hold_r = 1'b0;
+      wait_idle(5000, "R held");
+
+      // Random traffic on four pages under long stalls of each channel, so
+      // that stages often allocate ahead of an older one in the other stage
+      near_only = 1'b1;
+      retry_percent = 10;
+      stall_bursts = 1'b1;
+      read_budget = 1500;
+      write_budget = 1500;
+      new_read_percent = 50;
+      new_write_percent = 50;
+      while (read_budget > 0 || write_budget > 0) @(posedge clk);
+      stall_bursts = 1'b0;
+      wait_idle(100000, "stall bursts");
+      near_only = 1'b0;
+    end
+    retry_percent = 10;
+    meta_ready_percent = 85;
+    near_ready_percent = 80;
+    host_ready_percent = 80;
+    near_latency_max = 60;
 
     // Disabled block: every request answers SLVERR
     cfg.enable = 1'b0;
