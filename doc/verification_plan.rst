@@ -471,6 +471,8 @@ models.
      - exactly the entries of pages 0 to ``PAGE_COUNT`` - 1 become zero, no other byte changes, and the first and last pages can then be written and read
    * - a host write to a ZERO or a FAR page whose job passes its watchdog, with ``JOB_TIMEOUT`` 1, or 600 with the job's frame writes answered after 1,000 cycles
      - the write, and a second one waiting on the same job, answers SLVERR within the job's bound, ``JOB_TIMEOUT`` is logged once, the page keeps its state and NEAR pages are served meanwhile
+   * - the host holds BREADY low over 34 one-line writes, holds RREADY low over a 64-line read and a read waiting for slots, or sends 33 AWs without their W beats, then reads or writes a NEAR page on lines that no held transaction touches. ``channel_independence_mix`` repeats this in 40 rounds of random length on shared pages, with reads and writes on the held lines mixed in
+     - the unrelated read or write completes while the channel stays held, within two near round trips, two cycles per beat and 64 cycles. After the release every transaction completes, transactions on common lines keep acceptance order, and the flushed table matches the model
 
 Targets
 -------

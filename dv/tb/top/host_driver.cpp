@@ -222,7 +222,7 @@ void HostDriver::drive() {
   }
 
   // Next write address, its data follows in AW order
-  if (!aw_ && !writes_pending_.empty() && writes_out_ < config.max_writes && w_queue_.size() < 8 &&
+  if (!aw_ && !writes_pending_.empty() && writes_out_ < config.max_writes && w_queue_.size() < config.max_w_ahead &&
       rng_.chance(config.valid_percent)) {
     aw_ = writes_pending_.front();
     writes_pending_.pop_front();
@@ -244,7 +244,7 @@ void HostDriver::drive() {
   bool hold_w = top_->host_wvalid_i && !w_fire_;
   if (!hold_w) {
     top_->host_wvalid_i = 0;
-    if (!w_queue_.empty() && rng_.chance(config.valid_percent)) {
+    if (!w_queue_.empty() && !config.withhold_w && rng_.chance(config.valid_percent)) {
       auto& txn = *w_queue_.front();
       unsigned beat = txn.beats_sent;
       memcpy(top_->host_wdata_i.data(), txn.wdata[beat].data(), 64);

@@ -59,6 +59,8 @@ struct HostConfig {
   unsigned valid_percent = 90;
   unsigned max_reads = 64;
   unsigned max_writes = 32;
+  unsigned max_w_ahead = 8;  // AWs sent whose W beats are not all sent
+  bool withhold_w = false;  // no new W beat is offered while set, AWs still go out
 };
 
 class HostDriver {
