@@ -947,3 +947,91 @@ its fix. The constraint cases were checked by timing runs.
        ports have an input delay, and the layout reports and their verdict
        include recovery and removal.
      - ``make pnr MTC_UNIT=mtc_near_arb``
+
+Write dependencies on the memory and host ports
+-----------------------------------------------
+
+The three ports were checked against the handshake dependencies of the AMBA
+AXI protocol specification (sections A3.2.1 and A3.3.1) and against the
+Ordering section of the Interface specification, with near and far memories
+that wait for WVALID before AWREADY or take every W beat of a burst first,
+and with a host that holds BREADY or RREADY low or holds back W beats. Each
+RTL case below has a top-level test written from the specification that
+fails on the RTL before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R9-1
+     - A near memory raises AWREADY one cycle after it has seen AWVALID and
+       WVALID high together and keeps WREADY high. After ``INIT`` the first
+       table burst (AW ID 0x20) waits with AWVALID high and WVALID low for
+       good, because the arbiter offered the first beat of a write with no
+       earlier write open only in the cycle its AW was taken, so WVALID
+       depended on AWREADY. Every first near write hangs the same way.
+     - serious
+     - Fixed: with no write open, the W channel serves the AW the arbiter
+       presents, a last beat taken ahead of its AW is kept in a flag until
+       the AW is taken, and such a write is never queued. The proof checks
+       the W order with beats ahead of their AW.
+     - ``top_init_near_aw_after_w``, ``top_near_first_writes_aw_after_w``
+       and its four ``_from_`` runs, ``top_near_first_writes_data_first``,
+       ``top_small_near_first_writes_aw_after_w``, ``infra``, ``near_arb``
+       proof (pass)
+   * - R9-2
+     - The same memory, with the arbiter fixed. A metadata write-back (AW ID
+       0x10), an ``INIT`` burst and a host line write (AW ID 0x40) still hang,
+       because the victim buffer counted W credits at the AW handshake and
+       the host port queued a write for near W only once its AW was taken.
+     - serious
+     - Fixed: both offer the beats of an AW once it is loaded into their AW
+       register.
+     - the tests of R9-1, ``meta_*_w_early``, ``host`` (pass)
+   * - R9-3
+     - ``near_rready_o`` and ``near_bready_o`` were the ready of the source
+       named by RID and BID, a combinational path from port inputs to port
+       outputs. It never showed as a value, because every source keeps its
+       readys high.
+     - minor
+     - Fixed: the port's readys are the AND of the sources' readys, and
+       ``make elab`` fails on any combinational path from an input of the
+       block to an output.
+     - ``make elab``, ``top_port_paths`` (pass)
+   * - R9-4
+     - With BREADY held low, 34 one-line writes to page 1 and then a read
+       of page 5. The read never returns while BREADY stays low, because a
+       staged AR waited for any older staged AW, and that AW waited for a
+       write tracker freed only by a taken B. With W beats held back after
+       33 AWs the read waits the same way.
+     - serious
+     - Fixed: a staged AR or AW waits for the other stage only when that
+       one is older and shares a line with it. The compare is made when a
+       stage loads and kept in a flop.
+     - ``top_channel_read_past_held_b``, ``top_channel_read_past_missing_w``,
+       ``top_channel_independence_mix`` seeds 1 to 4, ``host`` bench and
+       proof (pass)
+   * - R9-5
+     - With RREADY held low, a 64-line read of page 2, a one-line read of
+       page 3 and a one-line write to page 4. The write gets no B, and its
+       W beat is not taken, while RREADY stays low, because the AW waited
+       for the staged read, which waited for read slots.
+     - serious
+     - Fixed by the change of R9-4.
+     - ``top_channel_write_past_held_r``, ``top_channel_independence_mix``
+       (pass)
+   * - R9-6
+     - A staged request that shares a line with an older request of the
+       other kind still waits for it, and the later requests of its channel
+       wait behind it, so a host that makes BREADY, RREADY or its W beats
+       wait for such a request can stall the port.
+     - minor
+     - Not changed. Each stage holds one request and a tracker can depend
+       only on another tracker, so the Interface specification (Ordering)
+       now states the rule for the host. Listed in the known issues.
+     - none

@@ -186,7 +186,15 @@ acceptance order:
 
 A read and a write accepted in the same cycle count as the write first.
 Transactions that touch no common line have no ordering between them beyond
-the per-ID rule.
+the per-ID rule, so a host may hold BREADY or RREADY low, or hold back W
+beats, without stopping reads or writes of other lines.
+
+A request that shares a line with an older request of the other kind waits
+for it, and the later requests of its own channel wait behind it. For
+example, a read of a line that an accepted write still has to write waits
+for that write's W beats, and also for a free write tracker if the write has
+not found one yet. A host must therefore not make its W beats, BREADY or
+RREADY wait for such a request, or for a later request of the same channel.
 
 Page protocol
 -------------

@@ -98,6 +98,11 @@ The tests below are marked known in ``dv/tests.list``. No proof of
      - Random reads over a random set of 4,096 warm pages deliver 0.438
        lines per cycle, against 0.9. See the near-read rate under missed
        targets.
+   * - ``top_channel_independence_mix_s1`` to ``_s4``
+     - While the host holds BREADY or RREADY low or holds back W beats,
+       requests that share a line with a blocked one are sent, and after
+       them a batch of unrelated requests, which waits behind them in the
+       stage of its channel. See the host stages under open weaknesses.
 
 Failing timing paths
 --------------------
@@ -173,7 +178,14 @@ Open weaknesses
        are in, because W beats are taken only for an allocated write. Each
        stage holds one request, and a tracker can depend only on another
        tracker, never on a staged request, so the design has no way around
-       this.
+       this. The Interface specification (Ordering) therefore asks the host
+       not to make its W beats, BREADY or RREADY wait for such a request or
+       a later one of the same channel, and a host that does can stall the
+       port for good (design review row R9-6). ``top_channel_independence_mix``
+       sends unrelated requests behind such a request while the other
+       channel is held, and fails on every seed (marked known), and
+       ``top_channel_independence_keep_rule`` sends them ahead of it and
+       passes.
    * - Dry page table
      - The sweep remembers at most 16 dry pages. Beyond that, the pages
        left out are compressed again on every turn that reaches them and
@@ -332,7 +344,12 @@ Open weaknesses
        cleared for a planned reset. Their lookups can still start demand jobs
        while ``ENABLE`` is clear. Rows R8-1 to R8-8 come from a run of the
        whole block at both sizes with the layout constraints. They found six
-       RTL faults and two faults of the constraints, all fixed.
+       RTL faults and two faults of the constraints, all fixed. Rows R9-1
+       to R9-6 come from a check of the three ports against the handshake
+       dependencies of AXI and the Ordering section, with memories that wait
+       for WVALID before AWREADY and a host that holds its readys low. They
+       found five faults, all fixed, and the stage wait of row R9-6, which
+       the specification now states.
    * - Allocator slot proof run time
      - The slot rule and the invariant on the watched slot's holders are
        proved unbounded by k-induction over 1 step with smtbmc bitwuzla, in

@@ -167,4 +167,66 @@ module fv_near_arb
         assert (near_req.w_valid && near_rsp_i.w_ready && u_arb.w_source == 2'(source));
     end
   end
+  // Reference W order kept from port signals only, so that a W beat routed
+  // from the wrong source or a beat held back fails here
+  logic [1:0] ref_order_q[16];
+  logic [3:0] ref_head_q;
+  logic [3:0] ref_tail_q;
+  logic [4:0] ref_count_q;
+  logic       ref_ahead_q;
+  logic       aw_fire;
+  logic       w_fire;
+  logic       w_last_fire;
+  logic       ref_empty;
+  logic       ref_push;
+  logic       ref_pop;
+  logic [1:0] routed;
+  logic [1:0] ref_head_source;
+
+  assign aw_fire         = near_req.aw_valid && near_rsp_i.aw_ready;
+  assign w_fire          = near_req.w_valid && near_rsp_i.w_ready;
+  assign w_last_fire     = w_fire && near_req.w.last;
+  assign ref_empty       = ref_count_q == '0;
+  assign ref_push        = aw_fire && !(ref_empty && (w_last_fire || ref_ahead_q));
+  assign ref_pop         = w_last_fire && !ref_empty;
+  assign ref_head_source = ref_order_q[ref_head_q];
+
+  always_comb begin
+    routed = '0;
+    for (int source = 0; source < 4; source++) begin
+      if (src_req_i[source].w_valid && src_rsp[source].w_ready) routed = 2'(source);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_head_q  <= '0;
+      ref_tail_q  <= '0;
+      ref_count_q <= '0;
+      ref_ahead_q <= 1'b0;
+    end else begin
+      if (ref_push) begin
+        ref_order_q[ref_tail_q] <= near_req.aw.id[7:6];
+        ref_tail_q              <= ref_tail_q + 1'b1;
+      end
+      if (ref_pop) ref_head_q <= ref_head_q + 1'b1;
+      ref_count_q <= ref_count_q + 5'(ref_push) - 5'(ref_pop);
+      if (aw_fire) ref_ahead_q <= 1'b0;
+      else if (w_last_fire && ref_empty) ref_ahead_q <= 1'b1;
+    end
+  end
+
+  // A beat goes from the source of the oldest open write, or of the
+  // presented AW when none is open, and WVALID follows that source's WVALID
+  // without waiting for AWREADY
+  always_comb begin
+    if (rst_ni && w_fire) begin
+      if (!ref_empty) assert (routed == ref_head_source);
+      else assert (near_req.aw_valid && !ref_ahead_q && routed == near_req.aw.id[7:6]);
+    end
+    if (rst_ni && ref_empty && !ref_ahead_q && near_req.aw_valid &&
+        src_req_i[near_req.aw.id[7:6]].w_valid)
+      assert (near_req.w_valid);
+    if (rst_ni && !ref_empty && src_req_i[ref_head_source].w_valid) assert (near_req.w_valid);
+  end
 endmodule

@@ -207,6 +207,7 @@ module mtc_near_arb
               clk_i, rst_ni)
   `MTC_ASSERT(WAheadHoldsAw, w_ahead_q |-> near_req_o.aw_valid && write_order_empty, clk_i, rst_ni)
   `MTC_ASSERT(WOrderNotOverflowed, aw_fire |-> !write_order_full, clk_i, rst_ni)
+  `MTC_ASSERT(SourcesTakeResponses, running_q |-> (&r_readys) && (&b_readys), clk_i, rst_ni)
   `MTC_ASSERT_STABLE(WStable, near_req_o.w_valid, near_rsp_i.w_ready, near_req_o.w, clk_i, rst_ni)
 
 `ifndef SYNTHESIS

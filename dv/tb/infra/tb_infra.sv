@@ -231,6 +231,10 @@ module tb_infra;
       w_left[source] = 0;
     end
     src_req = '0;
+    for (int source = 0; source < 4; source++) begin
+      src_req[source].r_ready = 1'b1;
+      src_req[source].b_ready = 1'b1;
+    end
     while (arb_running) begin
       @(negedge clk);
       // Handshakes seen at the last edge take effect now, to avoid racing the memory
@@ -458,6 +462,11 @@ module tb_infra;
     fifo_pop = 1'b0;
     fifo_in = '0;
     src_req = '0;
+    // Every source keeps RREADY and BREADY high from reset, as the arbiter asserts
+    for (int source = 0; source < 4; source++) begin
+      src_req[source].r_ready = 1'b1;
+      src_req[source].b_ready = 1'b1;
+    end
     mem_rsp = '0;
     for (int source = 0; source < 4; source++) begin
       reads_issued[source] = 0;

@@ -248,11 +248,15 @@ void count_hazards(const std::vector<HostTxnPtr>& txns, MixCounts& counts) {
 // of each page and the unrelated reads or writes the other part, each batch of
 // which must complete while the channel stays blocked. Reads and writes that
 // share lines with the blocked traffic are mixed in, and after the release the
-// model checks that they kept acceptance order.
+// model checks that they kept acceptance order. With +keep_rule=1 the second
+// batch goes before that traffic instead of after it, as the Interface
+// specification (Ordering) asks of a host: a request that shares a line with a
+// blocked one waits for it, and so do the later requests of its channel.
 TOP_TEST(channel_independence_mix) {
   channel_setup(bench);
   Rng& rng = bench.rng;
   unsigned rounds = unsigned(bench.args.num("rounds", 40));
+  bool keep_rule = bench.args.num("keep_rule", 0) != 0;
   MixCounts counts;
 
   // ID groups, kept apart so that the per-ID order never ties an unrelated transaction to a blocked one
@@ -303,6 +307,7 @@ TOP_TEST(channel_independence_mix) {
       counts.unrelated += unsigned(batch.size());
     };
     unrelated_batch();
+    if (keep_rule) unrelated_batch();
 
     // Overlapping traffic on lines of the blocked transactions. A read takes at most
     // 4 lines, so that these reads and a batch never need more than the 64 read slots.
@@ -328,7 +333,7 @@ TOP_TEST(channel_independence_mix) {
       }
     }
     bench.run(rng.range(100, 4000));
-    unrelated_batch();
+    if (!keep_rule) unrelated_batch();
 
     release_all(bench);
     bench.drain(400000);
