@@ -1087,6 +1087,15 @@ module tb_host;
   // ---------------------------------------------------------------------------
   // Phases
   // ---------------------------------------------------------------------------
+  // Up to 1,000 cycles for one more read or write to complete
+  task automatic wait_done(input bit reads, input int start_count);
+    int waited = 0;
+    while ((reads ? reads_done : writes_done) == start_count && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
   task automatic wait_idle(input int limit, input string phase);
     int waited = 0;
     while ((reads_open != 0 || writes_open != 0 || ar_valid || aw_valid || w_queue.size() != 0) &&
@@ -1414,7 +1423,6 @@ module tb_host;
     begin
       automatic int reads_before;
       automatic int writes_before;
-      automatic int waited;
 
       // BREADY low, 32 trackers and the B register full, one AW staged
       hold_b = 1'b1;
@@ -1426,11 +1434,7 @@ module tb_host;
       for (int k = 0; k < 2; k++) begin
         reads_before = reads_done;
         directed_ars.push_back(line_ax(2, UnrelatedReadPage[k], UnrelatedReadLine[k], 1));
-        waited = 0;
-        while (reads_done == reads_before && waited < 1000) begin
-          @(posedge clk);
-          waited++;
-        end
+        wait_done(1'b1, reads_before);
         check(reads_done > reads_before,
               $sformatf("B held: a read of page %0d line %0d waits for a staged write to page 1",
                         UnrelatedReadPage[k], UnrelatedReadLine[k]));
@@ -1449,11 +1453,7 @@ module tb_host;
       for (int k = 0; k < 2; k++) begin
         reads_before = reads_done;
         directed_ars.push_back(line_ax(4, UnrelatedReadPage[k], UnrelatedReadLine[k], 1));
-        waited = 0;
-        while (reads_done == reads_before && waited < 1000) begin
-          @(posedge clk);
-          waited++;
-        end
+        wait_done(1'b1, reads_before);
         check(reads_done > reads_before,
               $sformatf("W held: a read of page %0d line %0d waits for W beats of page 1",
                         UnrelatedReadPage[k], UnrelatedReadLine[k]));
@@ -1473,11 +1473,7 @@ module tb_host;
       for (int k = 0; k < 2; k++) begin
         writes_before = writes_done;
         directed_aws.push_back(line_ax(7, UnrelatedWritePage[k], UnrelatedWriteLine[k], 1));
-        waited = 0;
-        while (writes_done == writes_before && waited < 1000) begin
-          @(posedge clk);
-          waited++;
-        end
+        wait_done(1'b0, writes_before);
         check(writes_done > writes_before,
               $sformatf("R held: a write to page %0d line %0d waits for a staged read of page 3",
                         UnrelatedWritePage[k], UnrelatedWriteLine[k]));
