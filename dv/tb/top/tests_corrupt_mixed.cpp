@@ -228,12 +228,11 @@ TOP_TEST(corrupt_mixed) {
   MixedRun run(bench);
   run.reads.trace = run.writes.trace = bench.args.has("trace_corrupt");
 
-  // Host and far write errors are rarer here than in the write-response test, because half the traffic goes to
-  // the read side's pages
-  run.writes.host_rate = 60;
+  // Far write errors are rarer here than in the write-response test, because half the traffic goes to the read
+  // side's pages. Host line writes to frames with an owner and bitmap writes are few in a run this long, and at
+  // the write-response test's rates a seed could see none fail (host line writes did, on seed 3 at 60 in 1,000).
+  run.writes.host_rate = 200;
   run.writes.far_rate = 200;
-
-  // Bitmap writes are few in a run this long, and at the write-response test's rate a seed could see none fail
   run.writes.bitmap_rate = 150;
   run.setup();
   run.attach();
