@@ -47,14 +47,6 @@ Missed targets
        cycles per fill (4,996 of the 9,142 cycles of the run). This takes
        the rate from 0.928 on consecutive warm pages
        (``top_perf_near_throughput``) down to 0.438.
-   * - CI run time
-     - A full ``.ci/run`` on a clean clone of the current revision took
-       30 minutes 18 s (1,818 s) on the 8-core machine while it also ran a
-       whole-block synthesis and, for its first 17 minutes, a unit layout,
-       against the half hour CI aims at. Lint, elab, test and formal took
-       911 s, and coverage and mutants side by side the other 907 s. It has
-       not been timed on an idle machine or on a machine with 2 cores,
-       where ``.ci/run`` builds one bench at a time.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 600 cycles (``make test``, ``top_perf_far_latency``). No target
@@ -108,7 +100,7 @@ Failing timing paths
 --------------------
 
 Setup slack at the slow corner before placement, 2,500 ps. The whole block
-meets it (``make synth``, 870,638 cells, worst +22.5 ps, no failing
+meets it (``make synth``, 867,614 cells, worst +55.1 ps, no failing
 endpoint). Run alone under the unit budgets of ``syn/constraints.sdc``,
 three units fail on the paths below (``make synth MTC_UNIT=...`` on the
 current RTL). In the whole-block run the same paths meet 2,500 ps, so they
@@ -123,20 +115,21 @@ exist for them, so an RTL change is needed before these units are laid out.
    * - Path
      - Reason
    * - ``mtc_host``, ``near_rsp_i`` to the read slot flags
-       (``poisoned_q``, ``forwarded_q``, ``filled_o``), -147.7 ps
+       (``poisoned_q``, ``filled_o``, ``forwarded_q``), -256.8 ps
      - The near R ID selects the tracker entry's slot among 64 entries,
        which then sets one flag of 64. The source side of the arbiter
        boundary keeps 1,000 ps of the period, and the arbiter's own part of
-       the near response path leaves it no more (its routed run has
-       +103.1 ps on that path).
-   * - ``mtc_host``, write tracker allocation to ``meta_req_o``, -117.0 ps,
+       the near response path leaves it no more. The read data module has
+       not changed since a run that gave -147.7 ps on this path, so the
+       figure moves with how the rest of the unit is mapped.
+   * - ``mtc_host``, write tracker allocation to ``meta_req_o``, -91.9 ps,
        and ``mtc_meta``, ``host_req_i`` to the way RAM address, -42.4 ps
      - The host request to the metadata unit runs from the write
        allocation through the request mux into the set index and the
        address pins of 16 way RAMs. The two units need about 1,350 ps and
        1,290 ps of it, against 1,250 ps each, and before placement one
        unbuffered gate drives the 16 macros.
-   * - ``mtc_meta``, ``near_rsp_i`` to the MSHR state, -69.1 ps
+   * - ``mtc_meta``, ``near_rsp_i`` to the MSHR state, -45.9 ps
      - A near B frees a victim slot in ``u_victim``, which unparks an MSHR
        through the pipeline. Before placement the response bit passes five
        buffers (260 ps) before the logic. The same path had -1.0 ps in the
@@ -410,12 +403,19 @@ Not run
 
    * - Item
      - Reason
+   * - CI on 2 cores
+     - A full ``.ci/run`` on a clean clone of the current revision took
+       23 minutes 40 s (1,420 s) on the 8-core machine while it also ran a
+       whole-block synthesis, inside the half hour CI aims at. Lint, elab,
+       test and formal took 537 s, and coverage and mutants side by side the
+       other 883 s. It has not been timed on an idle machine or on a machine
+       with 2 cores, where ``.ci/run`` builds one bench at a time.
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit
-       from one config and SDC. ``mtc_near_arb`` (current RTL, 9,179 cells
-       placed on a 93 um die with its pins on M4 to M7) was routed to the
-       end with every net routed and no router violation, and meets setup
-       (+12.4 ps at WC), hold (+17.8 ps at BC), recovery and removal at
+       from one config and SDC. ``mtc_near_arb`` (current RTL, 9,543 cells
+       after routing on a 93 um die with its pins on M4 to M7) was routed to
+       the end with every net routed and no router violation, and meets setup
+       (+57.3 ps at WC), hold (+18.5 ps at BC), recovery and removal at
        both corners. The full-size ``mtc_ctrl`` (twice) and ``mtc_migrate``
        stopped in CTS, because hold repair reached the flow's buffer limit
        (RSZ-0060) with 6,163 and 12,624 endpoints still short by up to
@@ -433,14 +433,13 @@ Not run
        been placed at full size, and no unit has been laid out at the reduced
        configuration.
    * - Gate-level simulation (``make gates``)
-     - ``make gates`` passed on the first whole-block netlist of this round
-       (864,404 cells, RTL with the arbiter fix of design review row R8-1
-       but before the fixes of rows R8-2 to R8-6). The reset check passed
-       in Icarus, failed with the reset pin held at X as it must, and the
-       host test passed in Verilator (392 checks in 370 cycles). The planted
-       NAND fault was run on an earlier netlist and failed the host test as
-       it must. No gate-level check has run on a netlist of the current RTL.
-       The unit reset checks passed on earlier netlists of ``mtc_near_arb``,
-       ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc`` (``make gates
-       MTC_UNIT=...``) and failed on each with the reset pin held at X, as
+     - ``make gates`` passed on the whole-block netlist of the current RTL
+       (867,614 cells). The reset check passed in Icarus, failed with the
+       reset pin held at X as it must, and the host test passed in Verilator
+       (389 checks in 367 cycles). The planted NAND fault was run on an
+       earlier netlist and failed the host test as it must, and has not been
+       run on the current one. The unit reset checks passed on the current
+       netlists of ``mtc_near_arb`` and ``mtc_host`` and on earlier netlists
+       of ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc`` (``make gates
+       MTC_UNIT=...``), and failed on each with the reset pin held at X, as
        they must.

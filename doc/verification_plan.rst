@@ -473,7 +473,7 @@ models.
    * - a host write to a ZERO or a FAR page whose job passes its watchdog, with ``JOB_TIMEOUT`` 1, or 600 with the job's frame writes answered after 1,000 cycles
      - the write, and a second one waiting on the same job, answers SLVERR within the job's bound, ``JOB_TIMEOUT`` is logged once, the page keeps its state and NEAR pages are served meanwhile
    * - the host holds BREADY low over 34 one-line writes, holds RREADY low over a 64-line read and a read waiting for slots, or sends 33 AWs without their W beats, then reads or writes a NEAR page on lines that no held transaction touches. ``channel_independence_mix`` repeats this in 40 rounds of random length on shared pages, with reads and writes on the held lines mixed in
-     - the unrelated read or write completes while the channel stays held, within two near round trips, two cycles per beat and 64 cycles. After the release every transaction completes, transactions on common lines keep acceptance order, and the flushed table matches the model
+     - the unrelated read or write completes while the channel stays held, within two near round trips, two cycles per beat and 64 cycles. After the release every transaction completes, transactions on common lines keep acceptance order, and the flushed table matches the model. The mix sends its second unrelated batch after the transactions on held lines and fails (marked known, see the known issues), and its ``keep_rule`` runs send that batch ahead of them, as the Interface specification (Ordering) asks of a host
 
 Targets
 -------
@@ -615,8 +615,8 @@ The last ``make formal`` run, on a machine shared with other builds:
      - Result
      - Wall time (s)
    * - ``near_arb``
-     - pass (run alone)
-     - 123
+     - pass
+     - 298
    * - ``fifo``
      - pass
      - 2
@@ -676,8 +676,8 @@ each it reached 13 cycles with abc bmc3 in 399 s. Each tracker count is a
 parameter of the harness, and the unit keeps its full size in every
 simulation test.
 
-The ``near_arb`` row is from a later run of that proof alone, after W beats
-were allowed to go ahead of their AW.
+The ``near_arb`` row is from the ``.ci/run`` on a clean clone of the
+current revision, three proofs at a time beside the test builds.
 
 The concurrent assertions that carry the same properties in simulation:
 

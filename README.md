@@ -97,8 +97,9 @@ the mutant copies of the tree compile only the files that their fault
 changes.
 
 `make lint` runs Verilator `-Wall` and slang on the design. `make elab` reads
-the whole design into Yosys and rejects latches, combinational loops and
-undriven or multiply driven nets. `make test` builds every bench and runs
+the whole design into Yosys and rejects latches, combinational loops,
+undriven or multiply driven nets and any combinational path from an input of
+the block to an output. `make test` builds every bench and runs
 `dv/tests.list`, where a line marked `known` runs but does not fail the
 suite. `make formal` runs the SymbiYosys proofs and `make equivalence` the
 equivalence proof of a mutant. `make coverage` rebuilds every bench with
@@ -112,10 +113,10 @@ of the RTL and runs its test. Outside CI: `make model` (rumur), `make fuzz`
 (`SOAK_TESTS`) on `SOAK_SEEDS` seeds from `SOAK_FIRST`, each for
 `SOAK_ROUNDS` rounds of traffic.
 
-A full `.ci/run` on a clean clone took 30 minutes 18 s (1,818 s) on an
-8-core machine that was also running a whole-block synthesis and a unit
-layout, against the half hour it aims at (known issues). It has not been
-timed on an idle machine or on 2 cores.
+A full `.ci/run` on a clean clone took 23 minutes 40 s (1,420 s) on an
+8-core machine that was also running a whole-block synthesis, inside the
+half hour it aims at. Lint, elab, test and formal took 537 s of it. It has
+not been timed on an idle machine or on 2 cores (known issues).
 
 The testbench needs Verilator 5, liblz4 and zlib (Debian packages
 `liblz4-dev` and `zlib1g-dev`). The models need the Debian package `rumur`.
@@ -192,36 +193,40 @@ The whole block by `make synth`, from the current RTL:
 
 | Design | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| `mtc_top` | 870,638 | 196,036 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | +22.5 | 0 |
+| `mtc_top` | 867,614 | 195,833 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | +55.1 | 0 |
 
-It took 55 minutes on a machine shared with a CI run. The worst path runs
-from the host's AR size into the read tracker's staged request, and the next
-from the read tracker's allocation in `mtc_host` to the address pins of the
-metadata way RAMs (+55.9 ps). An earlier run of this round, from the RTL
-before the fixes of design review rows R8-2 to R8-6, gave 864,404 cells and
-+85.3 ps. The early reset flop of the synchronizer now stays apart
-from the chain, and the synchronizer's chain path no longer fails.
+It took 38 minutes on a machine shared with a CI run. The worst path runs
+from a write tracker in `mtc_host` to the address pins of the metadata way
+RAMs, and the next from the host's AR length into the flop that says whether
+the AR and AW stages share a line (+71.6 ps). A run from the RTL before the
+host stage change (design review rows R9-4 and R9-5) gave 869,902 cells and
++47.5 ps. The early reset flop of the synchronizer stays apart from the
+chain, and the synchronizer's chain path does not fail.
 
 The units under the budgets above (`make synth MTC_UNIT=...`):
 
 | Unit | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| `mtc_near_arb` | 6,751 | 624 | none | +138.3 | 0 |
+| `mtc_near_arb` | 7,190 | 630 | none | +159.9 | 0 |
 | `mtc_ctrl` | 36,868 | 4,920 | none | +268.7 | 0 |
 | `mtc_migrate` | 74,977 | 10,730 | none | +140.3 | 0 |
 | `mtc_comp` | 125,038 | 32,242 | 64 `fakeregfile_128x64` | +413.6 | 0 |
 | `mtc_decomp` | 198,180 | 31,817 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +173.2 | 0 |
 | `mtc_alloc` | 101,879 | 12,984 | none | -28.7 | 3 |
-| `mtc_meta` | 75,633 | 64,549 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -69.1 | 49 |
-| `mtc_host` | 254,259 | 38,538 | 25 `fakeregfile_64x64` | -147.7 | 231 |
+| `mtc_meta` | 76,296 | 64,561 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -45.9 | 47 |
+| `mtc_host` | 252,977 | 38,384 | 25 `fakeregfile_64x64` | -256.8 | 231 |
 
 Three units fail alone where the whole block passes: the host's and the
 allocator's near response paths, the metadata unit's near B path, and the
 host request into the metadata way RAM addresses, on which the two sides need
-more than a period between them (known issues). The decoder's row is its
-netlist timed again after its start port got its own split. The `mtc_host`,
-`mtc_alloc` and `mtc_migrate` rows are from the RTL before the last lock
-rule and the tree compare of the failed block runs, which do not touch them.
+more than a period between them (known issues). The `mtc_near_arb`,
+`mtc_meta` and `mtc_host` rows are from the current RTL. The others are from
+RTL that differs from it only in units they do not contain. The decoder's
+row is its netlist timed again after its start port got its own split. The
+host's near response path to the read slot flags ends in
+`mtc_host_read_data`, which has not changed since the run that gave it
+-147.7 ps, so that figure moves with how the rest of the unit is mapped. The
+path meets in the whole block.
 
 ### Gate-level checks
 
@@ -250,18 +255,18 @@ two files of about 240 MB each took 3 GB of compiler memory apiece.
 
 | Netlist | Test | Result |
 |---|---|---|
-| `mtc_top`, 864,404 cells (RTL before the failed block, timeout, frame and lookup fixes) | reset check in Icarus | passed, control outputs known in 24 of 24 cycles |
+| `mtc_top`, 867,614 cells (current RTL) | reset check in Icarus | passed, control outputs known in 24 of 24 cycles |
 | the same | reset check with the reset pin at X | failed as it must |
-| the same | host test in Verilator | passed, 392 checks in 370 cycles |
+| the same | host test in Verilator | passed, 389 checks in 367 cycles |
+| `mtc_top`, 869,902 cells (RTL before the host stage change) | the same three | passed, failed as it must, passed (389 checks) |
 | an earlier whole-block netlist, with one `AND2` of the read beat made a NAND in the rewritten netlist | host test in Verilator | failed as it must, 6 errors in 392 checks, each a read line with data bit 96 set wrong |
-| `mtc_near_arb`, `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` (earlier unit netlists) | unit reset check in Icarus | passed (10, 6, 29 and 13 control terms), and the X-reset runs failed as they must |
+| `mtc_near_arb`, `mtc_host` (current RTL) | unit reset check in Icarus | passed (10 and 15 control terms), and the X-reset runs failed as they must |
+| `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` (earlier unit netlists) | unit reset check in Icarus | passed (6, 29 and 13 control terms), and the X-reset runs failed as they must |
 
-The whole `make gates` run took 19 minutes on a machine shared with two
-layouts, two syntheses and bench builds. Its netlist is the first whole-block
-synthesis of this round (RTL with the arbiter fix, before the other fixes of
-design review rows R8-2 to R8-6), so the gate-level checks have not run on a
-netlist of the current RTL. The planted fault was applied to a copy of the
-rewritten netlist outside the repository.
+The whole `make gates` run on the current netlist took 17 minutes on a
+machine shared with a CI run. The planted fault was applied to a copy of the
+rewritten netlist outside the repository, and has not been run on the
+current netlist.
 
 ### Layout
 
@@ -282,16 +287,15 @@ which halves its edge. Hold is repaired with 20 ps of margin.
 
 | Unit | Cells | Die (um) | Last step | Setup (ps) | Hold (ps) | Recovery, removal (ps) | Router DRC | Every net routed |
 |---|---|---|---|---|---|---|---|---|
-| `mtc_near_arb` | 6,751 synthesized, 9,179 placed (3,899 repair buffers) | 93 x 93 | routed to the end, 4 router threads, 67 minutes at up to 6.5 GB | WC +12.4, BC +245.4 | WC +51.8, BC +17.8 | WC +1,577.9 and +152.2, BC +1,768.8 and +37.2 | 0 | yes |
+| `mtc_near_arb` | 7,190 synthesized, 9,543 after routing (3,753 repair buffers) | 93 x 93 | routed to the end, 4 router threads, 15 minutes at up to 7.1 GB | WC +57.3, BC +269.2 | WC +45.0, BC +18.5 | WC +1,659.6 and +118.3, BC +1,819.2 and +31.1 | 0 | yes |
 | `mtc_ctrl`, port delays from the ideal clock | 36,868 synthesized | 40% utilization | CTS stopped: hold repair reached its buffer limit (RSZ-0060) after 8,073 buffers | not reached | -316.5 at an input flop after repair | not reached | not reached | not reached |
 | `mtc_ctrl`, port delays from a register's clock | 36,868 synthesized | 40% utilization | CTS stopped the same way, 6,163 endpoints with hold violations, 8,073 buffers | not reached | -55.2 after repair | not reached | not reached | not reached |
 | `mtc_migrate`, `PNR_STOP=cts` | 74,977 synthesized | 0.12 um of edge per port bit | CTS stopped the same way, 12,624 endpoints with hold violations, 17,386 buffers | not reached | -57.7 after repair | not reached | not reached | not reached |
 | `mtc_comp`, earlier constraints | 125,038 synthesized | 287 x 287, 64 `fakeregfile_128x64` | CTS stopped in detailed placement (DPL-0036) after hold repair | +0.1 after setup repair | -238.9 after 991 hold buffers, at the page buffer's register file write data | not reached | not reached | not reached |
 
-The arbiter was laid out from the current RTL and constraints, except that
-its port delays then counted from the ideal clock. Timed again with the
-final SDC on the routed design, its worst setup (+12.4 ps) and hold
-(+17.8 ps) are unchanged and recovery has +1,496.7 ps. The `mtc_ctrl` and
+The arbiter was laid out from the current constraints and from its RTL
+before its last assertion was added, and the current RTL synthesizes to the
+same netlist apart from the source attributes. The `mtc_ctrl` and
 `mtc_migrate` runs show that the unit budgets still put too much hold on the
 receiving side. With both minimum delays 0 on a boundary, every path from an
 input port to a flop must carry its flop's hold time, the 50 ps clock
@@ -307,8 +311,17 @@ configuration has been run (known issues).
 ## Release status
 
 Release 1.0 has not been declared. Every feature of the requirements is in
-the RTL and runs at the top level, and no known data corruption or hang is
-open (`doc/known_issues.rst`). What stands in the way:
+the RTL and runs at the top level, and no known data corruption is open.
+The whole block meets 2,500 ps before placement (+55.1 ps), and the
+gate-level checks pass on its netlist.
+The near and far memories may wait for WVALID before they raise AWREADY, and
+no output of the block depends combinationally on an input (`make elab`).
+No known hang is open for a host that keeps the rule of the Interface
+specification's Ordering section, which asks it not to make its W beats,
+BREADY or RREADY wait for a request that shares a line with an older request
+of the other kind, or for a later request of the same channel. A host that
+breaks that rule can stall the port for good (`top_channel_independence_mix`,
+marked known, and `doc/known_issues.rst`). What stands in the way:
 
 - Two targets are missed. The last line of an `LZ4_compress_default` far
   page returns up to 465 cycles after AR with a metadata miss on this build
@@ -316,9 +329,6 @@ open (`doc/known_issues.rst`). What stands in the way:
   random near reads over a random set of 4,096 warm pages deliver 0.438
   lines per cycle, against 0.9 (`top_perf_near_random`). Both tests are
   marked known.
-- The whole block meets 2,500 ps before placement (+22.5 ps), but the
-  gate-level checks ran on an earlier netlist of this round, from the RTL
-  before the fixes of design review rows R8-2 to R8-6.
 - Under the unit budgets, `mtc_host`, `mtc_meta` and `mtc_alloc` fail
   setup before placement on paths that meet in the whole block, and need
   an RTL change before they are laid out.
@@ -328,6 +338,7 @@ open (`doc/known_issues.rst`). What stands in the way:
   because the hold repair hit its buffer limit under the unit budgets, the
   compressor's CTS from the earlier constraints did not finish, no other
   unit has been placed, and no reduced-configuration layout has been run.
+- CI has not been timed on 2 cores.
 
 ## Packages
 
