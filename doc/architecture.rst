@@ -219,7 +219,15 @@ carries a large load, so the port readys come from a second copy of the
 grant with its own one-hot pointer, and assertions keep the two equal.
 
 The host port sends a fresh lookup in the cycle its tracker is allocated, so
-a hit reaches near AR four cycles after the AR handshake. A lookup that was
+a hit reaches near AR four cycles after the AR handshake. A write looks its
+page up only once it holds its line slots, which writes take in AW order when
+their W beats can start. With no older access to wait for, it sends its
+lookup in the cycle after it takes its slots, from registers, so W never
+reaches the lookup request. The later start keeps writes from waiting on each
+other through the metadata unit. A write
+whose beats wait behind a longer write holds no frame and no translation, so
+it neither keeps a demotion waiting nor takes a freed frame, and every write
+that waits for a frame already has its data. A lookup that was
 answered retry, or that waited for an older transaction to a common line, is
 replayed. The read and write trackers each offer one pending lookup, and the
 host port takes one of the two into a register and sends it from there in

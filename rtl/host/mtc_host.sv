@@ -874,9 +874,8 @@ module mtc_host
   assign war_write_new = aw_taken && war_read_q && !war_write_staged_q
                        && wr_accept_page == war_page_q
                        && wr_accept_first <= war_line_q && wr_accept_last >= war_line_q;
-  assign war_lookup    = (war_write_q && ((wr_new && wr_new_tag == war_write_tag_q)
-                       || (wr_issue && issue_tag[WriteTagW-1:0] == war_write_tag_q)))
-                       || (war_write_staged_q && !war_write_q && u_write.alloc && wr_new);
+  assign war_lookup    = war_write_q && ((wr_new && wr_new_tag == war_write_tag_q)
+                       || (wr_issue && issue_tag[WriteTagW-1:0] == war_write_tag_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,9 +1,9 @@
 // Write trackers of the host port. An AW is accepted when a tracker is free,
-// and the write takes its line slots when its W beats start. It looks up its
-// page at once, or after every older overlapping read has its data and every
-// older overlapping write its B. Once all its W beats are merged, a write to a
-// NEAR page goes out as one full-line INCR burst with the merged strobes, and
-// B answers follow the order of AWs per ID.
+// and the write takes its line slots in AW order when its W beats can start.
+// It looks up its page once it holds its slots, every older overlapping read
+// has its data and every older overlapping write its B. Once all its W beats
+// are merged, a write to a NEAR page goes out as one full-line INCR burst with
+// the merged strobes, and B answers follow the order of AWs per ID.
 module mtc_host_write
   import mtc_pkg::*;
 #(
@@ -102,7 +102,7 @@ module mtc_host_write
 
   typedef enum logic [2:0] {
     WrFree,
-    WrHazard,
+    WrWait,
     WrLookup,
     WrNear,
     WrIssued,
@@ -119,6 +119,7 @@ module mtc_host_write
     logic [WriteTagW-1:0]     pred;
     logic                     is_tail;
     logic                     w_done;
+    logic                     slotted;
     logic                     slots_freed;
     logic                     finished;
     logic [ReadTrackers-1:0]  read_deps;
@@ -146,7 +147,6 @@ module mtc_host_write
   logic [   SlotCountW-1:0] slot_free_run;
   logic                     alloc_decerr;
   logic                     alloc_disabled;
-  logic                     alloc_waits;
   logic [ ReadTrackers-1:0] alloc_read_deps;
   logic [WriteTrackers-1:0] alloc_write_deps;
   logic                     pred_found;
@@ -161,6 +161,7 @@ module mtc_host_write
   logic [WriteTrackers-1:0] finished_now;
   logic [WriteTrackers-1:0] released;
   logic [WriteTrackers-1:0] looking;
+  logic [WriteTrackers-1:0] slotted;
   logic                     release_valid;
   logic [    WriteTagW-1:0] release_tag;
 
@@ -195,9 +196,6 @@ module mtc_host_write
   // the AW waits is taken as older, and one allocated in the same cycle as
   // the write as younger. Either guess can be wrong only for a read that
   // shares no line with the AW, so it never becomes a dependency.
-  logic alloc_read_waits;
-  logic alloc_write_waits;
-
   mtc_host_stage #(
       .N         (ReadTrackers),
       .NewIsOlder(1'b0)
@@ -223,7 +221,7 @@ module mtc_host_write
       .new_last_i   (rd_alloc_last_i),
       .decerr_o     (alloc_decerr),
       .disabled_o   (alloc_disabled),
-      .waits_o      (alloc_read_waits),
+      .waits_o      (),
       .deps_o       (alloc_read_deps)
   );
 
@@ -254,11 +252,9 @@ module mtc_host_write
       .new_last_i   (stage_q.last),
       .decerr_o     (),
       .disabled_o   (),
-      .waits_o      (alloc_write_waits),
+      .waits_o      (),
       .deps_o       (alloc_write_deps)
   );
-
-  assign alloc_waits = alloc_read_waits || alloc_write_waits;
 
   // Same-ID predecessor, found in the handshake cycle and dropped from the
   // stage when its B is sent
@@ -291,12 +287,6 @@ module mtc_host_write
       (accept_pred_found && !(release_valid && release_tag == accept_pred_tag)) :
       (pred_found && !alloc);
 
-  assign new_lookup_o = alloc && !alloc_decerr && !alloc_disabled && !alloc_waits;
-  assign new_tag_o = alloc_tag;
-  assign new_page_o = stage_q.page;
-  assign new_first_o = stage_q.first;
-  assign new_last_o = stage_q.last;
-
   // A write allocated this cycle counts as older than a read allocated with
   // it. When it is in fact younger, the two share no line.
   assign alloc_o = alloc && !alloc_decerr && !alloc_disabled;
@@ -308,8 +298,8 @@ module mtc_host_write
   assign accept_first_o = decoded.first;
   assign accept_last_o = decoded.last;
 
-  // Slots are taken when the W beats of a write start, and go back after the
-  // last near W beat, or once a write without memory access has all its W
+  // Slots are taken when the W beats of a write can start, and go back after
+  // the last near W beat, or once a write without memory access has all its W
   // beats
   logic                     near_release;
   logic                     slot_alloc;
@@ -352,10 +342,42 @@ module mtc_host_write
       })
   );
 
+  // Fresh lookups. A write looks its page up only once it holds its slots.
+  // Until then it holds no frame, lock wait or translation, so a demotion
+  // never waits for a write whose beats are stuck behind an older write, and
+  // a freed frame goes to a write that has its data. A write that gets its
+  // slots with no older access to wait for is offered as a fresh lookup in
+  // the next cycle, from registers, which keeps W out of the lookup request.
+  logic                 fresh_q;
+  logic [WriteTagW-1:0] fresh_tag_q;
+  logic                 head_clear;
+
+  assign head_clear = entry_q[head_tag].state == WrWait &&
+                      entry_q[head_tag].read_deps == '0 && entry_q[head_tag].write_deps == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q     <= 1'b0;
+      fresh_tag_q <= '0;
+      new_page_o  <= '0;
+      new_first_o <= '0;
+      new_last_o  <= '0;
+    end else begin
+      fresh_q     <= slot_alloc && head_clear;
+      fresh_tag_q <= head_tag;
+      new_page_o  <= fixed_q[head_tag].page;
+      new_first_o <= fixed_q[head_tag].first;
+      new_last_o  <= fixed_q[head_tag].last;
+    end
+  end
+
+  assign new_lookup_o = fresh_q;
+  assign new_tag_o    = fresh_tag_q;
+
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_lookup
     logic [PageW-1:0] lookup_page;
 
-    assign lookup_page = (alloc && alloc_tag == WriteTagW'(i)) ? stage_q.page : fixed_q[i].page;
+    assign lookup_page = fixed_q[i].page;
 
     mtc_host_lookup #(
         .IsWrite(1'b1)
@@ -598,7 +620,7 @@ module mtc_host_write
 
       entry_d[i].read_deps  = entry_q[i].read_deps & ~rd_done_i;
       entry_d[i].write_deps = entry_q[i].write_deps & ~done_o;
-      if (entry_q[i].state == WrHazard && entry_d[i].read_deps == '0 &&
+      if (entry_q[i].state == WrWait && entry_q[i].slotted && entry_d[i].read_deps == '0 &&
           entry_d[i].write_deps == '0) begin
         entry_d[i].state = WrLookup;
         lookup_start[i]  = 1'b1;
@@ -626,7 +648,10 @@ module mtc_host_write
       end
 
       if (w_done && w_done_tag == WriteTagW'(i)) entry_d[i].w_done = 1'b1;
-      if (slot_alloc && head_tag == WriteTagW'(i)) entry_d[i].base = slot_base;
+      if (slot_alloc && head_tag == WriteTagW'(i)) begin
+        entry_d[i].base    = slot_base;
+        entry_d[i].slotted = 1'b1;
+      end
       if (aw_issue && aw_pick_tag == WriteTagW'(i)) entry_d[i].state = WrIssued;
       if (drop_valid && drop_tag == WriteTagW'(i)) entry_d[i].slots_freed = 1'b1;
 
@@ -646,6 +671,7 @@ module mtc_host_write
         entry_d[i].pred        = pred_tag;
         entry_d[i].is_tail     = 1'b1;
         entry_d[i].w_done      = 1'b0;
+        entry_d[i].slotted     = 1'b0;
         entry_d[i].slots_freed = 1'b0;
         entry_d[i].finished    = 1'b0;
         entry_d[i].read_deps   = alloc_read_deps;
@@ -658,11 +684,8 @@ module mtc_host_write
           entry_d[i].state    = WrNoData;
           entry_d[i].resp     = RespSlverr;
           entry_d[i].finished = 1'b1;
-        end else if (alloc_waits) begin
-          entry_d[i].state = WrHazard;
         end else begin
-          entry_d[i].state = WrLookup;
-          lookup_start[i]  = 1'b1;
+          entry_d[i].state = WrWait;
         end
       end
     end
@@ -693,6 +716,7 @@ module mtc_host_write
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_export
     assign released[i] = release_valid && release_tag == WriteTagW'(i);
     assign looking[i]  = entry_q[i].state == WrLookup;
+    assign slotted[i]  = entry_q[i].slotted;
     assign hazard_o[i] = entry_q[i].state != WrFree && !entry_q[i].finished;
     assign page_o[i]   = fixed_q[i].page;
     assign first_o[i]  = fixed_q[i].first;
@@ -764,6 +788,11 @@ module mtc_host_write
               rst_ni)
   `MTC_ASSERT(ReleaseBusy, release_valid |-> entry_q[release_tag].state != WrFree, clk_i, rst_ni)
   `MTC_ASSERT(AllocFree, alloc |-> !lookup_busy[alloc_tag], clk_i, rst_ni)
+  `MTC_ASSERT(SlotsAfterAlloc,
+              slot_alloc |-> entry_q[head_tag].state != WrFree && !entry_q[head_tag].slotted,
+              clk_i, rst_ni)
+  `MTC_ASSERT(LookupHoldsSlots, (looking & ~slotted) == '0, clk_i, rst_ni)
+  `MTC_ASSERT(FreshStarts, new_lookup_o |-> lookup_start[new_tag_o], clk_i, rst_ni)
   `MTC_ASSERT(NoFrameWhileLooking, no_frame_answer |-> looking[meta_rsp_i.tag[WriteTagW-1:0]],
               clk_i, rst_ni)
   `MTC_ASSERT(StagedPredWaits, stage_pred_q |-> entry_q[stage_pred_tag_q].state != WrFree, clk_i,
