@@ -397,9 +397,10 @@ counts the promotion. A job whose watchdog fires before its decode starts is
 withdrawn the same way. The decoder never sees a withdrawn demand read, so the
 engine sends the read's forward lines to the tracker poisoned itself.
 
-A demotion locks a NEAR page for the sweep, waits until the tracker has no
-write to the page outstanding, streams the frame into the compressor and
-then makes one conditional commit. If a host write set the lock's abort flag
+A demotion locks a NEAR page for the sweep, waits until no write whose lookup
+of the page had started is outstanding, streams the frame into the
+compressor and then makes one conditional commit. A write that looks the
+page up later aborts it. If a host write set the lock's abort flag
 in the meantime nothing is committed. Otherwise the page becomes ZERO, stays
 NEAR as incompressible, or is written to a freshly allocated far slot and
 becomes FAR once every far write has its B.

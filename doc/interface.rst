@@ -253,10 +253,13 @@ demotion (nothing is committed and the page stays NEAR with its frame).
 
 A host write is looked up only once its W beats can be taken, which happens in
 AW order when the write data buffer has a free line slot for every line the
-write touches. A write whose beats cannot start yet therefore takes no lock,
-neither aborts nor delays a demotion of its page, and does not wait for a
-frame. A host write waits for a frame from its first answer of no free frame
-until its lookup ends. Meanwhile a host read of a FAR page starts its job only when
+write touches. Until then the write takes no lock and does not wait for a
+frame, and a demotion of its page neither waits for it nor is aborted by it.
+A demotion waits only for the writes to its page whose lookup had started
+when it locked the page.
+
+A host write waits for a frame from its first answer of no free frame until
+its lookup ends. Meanwhile a host read of a FAR page starts its job only when
 at least two lock entries are free. Otherwise it is answered Retry for no free
 lock entry and looks the page up again at the next unlock (or after
 ``RETRY_BACKSTOP``), so the last entry is left to the write and to a demotion

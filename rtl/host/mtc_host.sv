@@ -155,6 +155,7 @@ module mtc_host
   logic      [WriteTrackers-1:0][ LineW-1:0] wr_first;
   logic      [WriteTrackers-1:0][ LineW-1:0] wr_last;
   logic      [WriteTrackers-1:0]             wr_done;
+  logic      [WriteTrackers-1:0]             wr_looked;
   logic      [WriteTrackers-1:0]             wr_xlat;
   logic      [WriteTrackers-1:0][FrameW-1:0] wr_frame;
   logic                                      wr_alloc;
@@ -308,6 +309,7 @@ module mtc_host
       .first_o            (wr_first),
       .last_o             (wr_last),
       .done_o             (wr_done),
+      .looked_o           (wr_looked),
       .xlat_o             (wr_xlat),
       .frame_o            (wr_frame),
       .alloc_any_o        (wr_alloc_any),
@@ -638,7 +640,9 @@ module mtc_host
     err_o.valid = active && err_q.valid;
   end
 
-  // Drain queries, answered two cycles later
+  // Drain queries, answered two cycles later. A demotion waits only for the
+  // writes that had started their lookup when it locked the page, because a
+  // later lookup of the page aborts it.
   drain_query_t query_q;
   logic         drain_busy_q;
   logic         drain_busy_d;
@@ -654,7 +658,7 @@ module mtc_host
       end
     end
     for (int i = 0; i < WriteTrackers; i++) begin
-      if (wr_hazard[i] && query_q.kind == DrainWritesToPage && wr_page[i] == query_q.page) begin
+      if (wr_looked[i] && query_q.kind == DrainWritesToPage && wr_page[i] == query_q.page) begin
         drain_busy_d = 1'b1;
       end
       if (wr_xlat[i] && query_q.kind == DrainXlatToFrame && wr_frame[i] == query_q.frame) begin

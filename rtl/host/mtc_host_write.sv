@@ -48,6 +48,7 @@ module mtc_host_write
     output logic [WriteTrackers-1:0][ LineW-1:0] first_o,
     output logic [WriteTrackers-1:0][ LineW-1:0] last_o,
     output logic [WriteTrackers-1:0]             done_o,
+    output logic [WriteTrackers-1:0]             looked_o,
     output logic [WriteTrackers-1:0]             xlat_o,
     output logic [WriteTrackers-1:0][FrameW-1:0] frame_o,
     output logic                                 alloc_any_o,
@@ -721,6 +722,7 @@ module mtc_host_write
     assign page_o[i]   = fixed_q[i].page;
     assign first_o[i]  = fixed_q[i].first;
     assign last_o[i]   = fixed_q[i].last;
+    assign looked_o[i] = entry_q[i].state == WrLookup || xlat_o[i];
     assign xlat_o[i]   = entry_q[i].state == WrNear || entry_q[i].state == WrIssued;
     assign frame_o[i]  = entry_q[i].frame;
   end
