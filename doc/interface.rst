@@ -117,13 +117,17 @@ Bursts
 ~~~~~~
 
 INCR, WRAP and FIXED bursts of any legal length and every size from 1 to 64
-bytes are supported, with any write strobes. A read is accepted only when the
-read data buffer can hold every line it touches, and a write only when a write
-tracker is free. Reads and writes are accepted one per cycle each, and R and W
-move one beat per cycle. The block behaves as if it merged every write beat
-into a line buffer by its strobes and then wrote whole lines, so bytes of a
-line that no beat of a transaction writes are never changed. Exclusive accesses
-are handled as normal accesses and answer OKAY, never EXOKAY.
+bytes are supported, with any write strobes. Each of AR and AW takes a request
+into a one-entry stage, and the next request of that channel is taken no
+earlier than the cycle in which the staged one leaves. A staged read leaves
+when a read tracker is free and the read data buffer can hold every line it
+touches, and a staged write when a write tracker is free. W beats are taken in
+AW order, each write's once the write data buffer can hold every line it
+touches. Reads and writes are accepted one per cycle each, and R and W move
+one beat per cycle. The block behaves as if it merged every write beat into a
+line buffer by its strobes and then wrote whole lines, so bytes of a line that
+no beat of a transaction writes are never changed. Exclusive accesses are
+handled as normal accesses and answer OKAY, never EXOKAY.
 
 Responses
 ~~~~~~~~~
@@ -251,12 +255,10 @@ serve or zero-fill job waits for the unlock and then looks the page up again.
 A page locked by a demotion stays usable, and a host write to it aborts the
 demotion (nothing is committed and the page stays NEAR with its frame).
 
-A host write is looked up only once its W beats can be taken, which happens in
-AW order when the write data buffer has a free line slot for every line the
-write touches. Until then the write takes no lock and does not wait for a
-frame, and a demotion of its page neither waits for it nor is aborted by it.
-A demotion waits only for the writes to its page whose lookup had started
-when it locked the page.
+A host write is looked up only once its W beats can be taken (see Bursts).
+Until then it takes no lock and does not wait for a frame, and a demotion of
+its page neither waits for it nor is aborted by it. A demotion waits only for
+the writes to its page whose lookup had started when it locked the page.
 
 A host write waits for a frame from its first answer of no free frame until
 its lookup ends. Meanwhile a host read of a FAR page starts its job only when

@@ -364,7 +364,7 @@ module mtc_migrate_job
         end
       end
 
-      // Wait until no host write accepted before the lock is outstanding
+      // Wait until no host write looked up before the lock is outstanding
       StDrainPage: begin
         if (expired_q) begin
           events.aborted = 1'b1;
