@@ -474,6 +474,10 @@ models.
      - the write, and a second one waiting on the same job, answers SLVERR within the job's bound, ``JOB_TIMEOUT`` is logged once, the page keeps its state and NEAR pages are served meanwhile
    * - the host holds BREADY low over 34 one-line writes, holds RREADY low over a 64-line read and a read waiting for slots, or sends 33 AWs without their W beats, then reads or writes a NEAR page on lines that no held transaction touches. ``channel_independence_mix`` repeats this in 40 rounds of random length on shared pages, with reads and writes on the held lines mixed in
      - the unrelated read or write completes while the channel stays held, within two near round trips, two cycles per beat and 64 cycles. After the release every transaction completes, transactions on common lines keep acceptance order, and the flushed table matches the model. The mix sends its second unrelated batch after the transactions on held lines and fails (marked known, see the known issues), and its ``keep_rule`` runs send that batch ahead of them, as the Interface specification (Ordering) asks of a host
+   * - 16 frames all NEAR, a one-line write to a FAR page answered with no free frame, then a 64-line write that needs every write slot, then one-line writes to each NEAR page, with the sweep started later. Again with the later writes to FAR and ZERO pages, and with the frame freed by ``RELEASE`` of a page that a write queued behind the 64-line one will write
+     - every write answers OKAY within half of ``WRITE_WAIT_TIMEOUT`` of its AW, demotions free frames, the first demand job after the sweep starts is the waiting write's promotion, the released frame goes to the waiting write within 4,000 cycles, and every page reads back
+   * - one-line reads waiting for the lock of a promotion, a write promotion, a zero fill or a serve job with a 64-line read and more reads behind them, with and without free frames and with a write waiting for a frame. Then a full near tier with 64-line FAR reads, one-line reads and writes of 1 to 64 lines
+     - every read returns its data and every write answers OKAY, each within four ``JOB_TIMEOUT`` periods of acceptance (the mix, one period per open write and one more), with no ``JOB_TIMEOUT``, ``CAPACITY`` or log entry
 
 Targets
 -------
