@@ -220,14 +220,14 @@ grant with its own one-hot pointer, and assertions keep the two equal.
 
 The host port sends a fresh lookup in the cycle its tracker is allocated, so
 a hit reaches near AR four cycles after the AR handshake. A write looks its
-page up only once it holds its line slots, which writes take in AW order when
-their W beats can start. With no older access to wait for, it sends its
-lookup in the cycle after it takes its slots, from registers, so W never
-reaches the lookup request. The later start keeps writes from waiting on each
-other through the metadata unit. A write
-whose beats wait behind a longer write holds no frame and no translation, so
-it neither keeps a demotion waiting nor takes a freed frame, and every write
-that waits for a frame already has its data. A lookup that was
+page up only once all its W beats are merged into its line slots. With no
+older access to wait for, it sends its lookup in the cycle after its last
+beat, from registers, so W never reaches the lookup request. The later start
+keeps writes from waiting on each other, or on the host's W beats, through
+the metadata unit. A write whose beats are still to come, or wait behind a
+longer write for slots, holds no frame and no translation, so it neither
+keeps a demotion waiting nor takes a freed frame, and every write that waits
+for a frame has its data. A lookup that was
 answered retry, or that waited for an older transaction to a common line, is
 replayed. The read and write trackers each offer one pending lookup, and the
 host port takes one of the two into a register and sends it from there in

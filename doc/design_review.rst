@@ -166,9 +166,9 @@ line of ``dv/tests.list``, a model is run by ``make model``, and a proof by
        freeing frames. While a write waits for a frame, reads are served
        rather than promoted, background promotions take no frame, and a read
        does not take the last free lock entry, so the sweep can start a
-       demotion. A write looks its page up only once it holds its line
-       slots, and a demotion waits only for writes looked up before its lock,
-       so a write whose beats wait behind a longer write neither holds back a
+       demotion. A write looks its page up only once all its W beats are in,
+       and a demotion waits only for writes looked up before its lock, so a
+       write whose beats wait behind a longer write neither holds back a
        demotion nor takes a freed frame.
      - ``top_full_near_far_reads``, ``top_far_serve``,
        ``top_full_near_write_far``, ``top_write_slots_behind_frame_wait``,

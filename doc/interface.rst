@@ -255,10 +255,12 @@ serve or zero-fill job waits for the unlock and then looks the page up again.
 A page locked by a demotion stays usable, and a host write to it aborts the
 demotion (nothing is committed and the page stays NEAR with its frame).
 
-A host write is looked up only once its W beats can be taken (see Bursts).
-Until then it takes no lock and does not wait for a frame, and a demotion of
-its page neither waits for it nor is aborted by it. A demotion waits only for
-the writes to its page whose lookup had started when it locked the page.
+A host write is looked up only once all its W beats have been taken. Until
+then it takes no lock and does not wait for a frame, and a demotion of its
+page neither waits for it nor is aborted by it. A demotion waits only for the
+writes to its page whose lookup had started when it locked the page, and a
+write holds its page and frame from its lookup to its last near B, not to
+its host B.
 
 A host write waits for a frame from its first answer of no free frame until
 its lookup ends. Meanwhile a host read of a FAR page starts its job only when
@@ -374,7 +376,9 @@ Frames and far slots
 ~~~~~~~~~~~~~~~~~~~~
 
 A frame or far slot is returned to the allocator only when every write to it
-has its B and no host transaction still holds a translation to it. A frame or
+has its B and no host transaction still holds a translation to it. A host
+read holds its translation until its near R data is in, and a host write
+until its near B. A frame or
 slot whose write failed or never answered is retired (logged, never reused).
 So at any time each frame and each far sector belongs to at most one page, and
 a late write can never reach a frame's next owner.
@@ -736,7 +740,7 @@ Requests that meet
    * - same page, two host requests that both need a job
      - the first lookup starts the job, the second waits for its unlock and replays against the new state
    * - same page, host write and demotion
-     - the demotion aborts, nothing is committed, the page stays NEAR with its data
+     - a write looked up before the demotion locked the page is waited for and the demotion goes on, a write looked up after the lock and before the commit aborts it (nothing is committed, the page stays NEAR with its data), and a write looked up after the commit is handled as a write to the page in its new state
    * - same page, host read and demotion
      - the read is served from the frame, the demotion goes on, and the frame is freed only after the read's near traffic has completed
    * - same page, sweep promotion and demand request

@@ -13,8 +13,8 @@ write is waiting for one. Otherwise it runs as a serve job, which returns the
 lines from the decompress buffer and leaves the page FAR. A background
 promotion started while a write waits ends without taking a frame. A write
 waits from its first ``RetryNoFrame`` answer until it leaves its lookup, so a
-frame freed by a demotion in that time goes to a waiting write. Only a write
-whose W beats can be taken is looked up (Interface specification, Page
+frame freed by a demotion in that time goes to a waiting write. A write is
+looked up only once all its W beats are in (Interface specification, Page
 protocol), so each waiting write has its data.
 
 Traffic at the ports

@@ -1,9 +1,9 @@
 // Write trackers of the host port. An AW is accepted when a tracker is free,
 // and the write takes its line slots in AW order when its W beats can start.
-// It looks up its page once it holds its slots, every older overlapping read
-// has its data and every older overlapping write its B. Once all its W beats
-// are merged, a write to a NEAR page goes out as one full-line INCR burst with
-// the merged strobes, and B answers follow the order of AWs per ID.
+// It looks up its page once all its W beats are merged, every older
+// overlapping read has its data and every older overlapping write its B. A
+// write to a NEAR page then goes out as one full-line INCR burst with the
+// merged strobes, and B answers follow the order of AWs per ID.
 module mtc_host_write
   import mtc_pkg::*;
 #(
@@ -120,7 +120,6 @@ module mtc_host_write
     logic [WriteTagW-1:0]     pred;
     logic                     is_tail;
     logic                     w_done;
-    logic                     slotted;
     logic                     slots_freed;
     logic                     finished;
     logic [ReadTrackers-1:0]  read_deps;
@@ -162,7 +161,7 @@ module mtc_host_write
   logic [WriteTrackers-1:0] finished_now;
   logic [WriteTrackers-1:0] released;
   logic [WriteTrackers-1:0] looking;
-  logic [WriteTrackers-1:0] slotted;
+  logic [WriteTrackers-1:0] merged;
   logic                     release_valid;
   logic [    WriteTagW-1:0] release_tag;
 
@@ -343,38 +342,6 @@ module mtc_host_write
       })
   );
 
-  // Fresh lookups. A write looks its page up only once it holds its slots.
-  // Until then it holds no frame, lock wait or translation, so a demotion
-  // never waits for a write whose beats are stuck behind an older write, and
-  // a freed frame goes to a write that has its data. A write that gets its
-  // slots with no older access to wait for is offered as a fresh lookup in
-  // the next cycle, from registers, which keeps W out of the lookup request.
-  logic                 fresh_q;
-  logic [WriteTagW-1:0] fresh_tag_q;
-  logic                 head_clear;
-
-  assign head_clear = entry_q[head_tag].state == WrWait &&
-                      entry_q[head_tag].read_deps == '0 && entry_q[head_tag].write_deps == '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_q     <= 1'b0;
-      fresh_tag_q <= '0;
-      new_page_o  <= '0;
-      new_first_o <= '0;
-      new_last_o  <= '0;
-    end else begin
-      fresh_q     <= slot_alloc && head_clear;
-      fresh_tag_q <= head_tag;
-      new_page_o  <= fixed_q[head_tag].page;
-      new_first_o <= fixed_q[head_tag].first;
-      new_last_o  <= fixed_q[head_tag].last;
-    end
-  end
-
-  assign new_lookup_o = fresh_q;
-  assign new_tag_o    = fresh_tag_q;
-
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_lookup
     logic [PageW-1:0] lookup_page;
 
@@ -461,7 +428,7 @@ module mtc_host_write
   logic                         aw_issue;
 
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_issue
-    assign issue_ready[i] = entry_q[i].state == WrNear && entry_q[i].w_done;
+    assign issue_ready[i] = entry_q[i].state == WrNear;
   end
 
   assign aw_load  = !near_aw_valid_q || near_aw_ready_i;
@@ -538,6 +505,38 @@ module mtc_host_write
       .near_release_o    (near_release),
       .near_release_tag_o(near_release_tag)
   );
+
+  // Fresh lookups. A write looks its page up only once all its W beats are
+  // merged. Until then it holds no frame, lock wait or translation, so a
+  // demotion never waits on the host's W beats, and a freed frame goes to a
+  // write that has its data. A write whose last beat arrives with no older
+  // access to wait for is offered as a fresh lookup in the next cycle, from
+  // registers, which keeps W out of the lookup request.
+  logic                 fresh_q;
+  logic [WriteTagW-1:0] fresh_tag_q;
+  logic                 merged_clear;
+
+  assign merged_clear = entry_q[w_done_tag].state == WrWait &&
+                        entry_q[w_done_tag].read_deps == '0 && entry_q[w_done_tag].write_deps == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q     <= 1'b0;
+      fresh_tag_q <= '0;
+      new_page_o  <= '0;
+      new_first_o <= '0;
+      new_last_o  <= '0;
+    end else begin
+      fresh_q     <= w_done && merged_clear;
+      fresh_tag_q <= w_done_tag;
+      new_page_o  <= fixed_q[w_done_tag].page;
+      new_first_o <= fixed_q[w_done_tag].first;
+      new_last_o  <= fixed_q[w_done_tag].last;
+    end
+  end
+
+  assign new_lookup_o = fresh_q;
+  assign new_tag_o    = fresh_tag_q;
 
   // B answers
   logic    [WriteTrackers-1:0] b_ready;
@@ -621,7 +620,7 @@ module mtc_host_write
 
       entry_d[i].read_deps  = entry_q[i].read_deps & ~rd_done_i;
       entry_d[i].write_deps = entry_q[i].write_deps & ~done_o;
-      if (entry_q[i].state == WrWait && entry_q[i].slotted && entry_d[i].read_deps == '0 &&
+      if (entry_q[i].state == WrWait && entry_q[i].w_done && entry_d[i].read_deps == '0 &&
           entry_d[i].write_deps == '0) begin
         entry_d[i].state = WrLookup;
         lookup_start[i]  = 1'b1;
@@ -649,10 +648,7 @@ module mtc_host_write
       end
 
       if (w_done && w_done_tag == WriteTagW'(i)) entry_d[i].w_done = 1'b1;
-      if (slot_alloc && head_tag == WriteTagW'(i)) begin
-        entry_d[i].base    = slot_base;
-        entry_d[i].slotted = 1'b1;
-      end
+      if (slot_alloc && head_tag == WriteTagW'(i)) entry_d[i].base = slot_base;
       if (aw_issue && aw_pick_tag == WriteTagW'(i)) entry_d[i].state = WrIssued;
       if (drop_valid && drop_tag == WriteTagW'(i)) entry_d[i].slots_freed = 1'b1;
 
@@ -672,7 +668,6 @@ module mtc_host_write
         entry_d[i].pred        = pred_tag;
         entry_d[i].is_tail     = 1'b1;
         entry_d[i].w_done      = 1'b0;
-        entry_d[i].slotted     = 1'b0;
         entry_d[i].slots_freed = 1'b0;
         entry_d[i].finished    = 1'b0;
         entry_d[i].read_deps   = alloc_read_deps;
@@ -717,7 +712,7 @@ module mtc_host_write
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_export
     assign released[i] = release_valid && release_tag == WriteTagW'(i);
     assign looking[i]  = entry_q[i].state == WrLookup;
-    assign slotted[i]  = entry_q[i].slotted;
+    assign merged[i]   = entry_q[i].w_done;
     assign hazard_o[i] = entry_q[i].state != WrFree && !entry_q[i].finished;
     assign page_o[i]   = fixed_q[i].page;
     assign first_o[i]  = fixed_q[i].first;
@@ -790,10 +785,8 @@ module mtc_host_write
               rst_ni)
   `MTC_ASSERT(ReleaseBusy, release_valid |-> entry_q[release_tag].state != WrFree, clk_i, rst_ni)
   `MTC_ASSERT(AllocFree, alloc |-> !lookup_busy[alloc_tag], clk_i, rst_ni)
-  `MTC_ASSERT(SlotsAfterAlloc,
-              slot_alloc |-> entry_q[head_tag].state != WrFree && !entry_q[head_tag].slotted,
-              clk_i, rst_ni)
-  `MTC_ASSERT(LookupHoldsSlots, (looking & ~slotted) == '0, clk_i, rst_ni)
+  `MTC_ASSERT(SlotsAfterAlloc, slot_alloc |-> entry_q[head_tag].state != WrFree, clk_i, rst_ni)
+  `MTC_ASSERT(LookupAfterData, (looking & ~merged) == '0, clk_i, rst_ni)
   `MTC_ASSERT(FreshStarts, new_lookup_o |-> lookup_start[new_tag_o], clk_i, rst_ni)
   `MTC_ASSERT(NoFrameWhileLooking, no_frame_answer |-> looking[meta_rsp_i.tag[WriteTagW-1:0]],
               clk_i, rst_ni)
