@@ -1214,15 +1214,26 @@ module tb_host;
     repeat (20) @(posedge clk);
     begin
       automatic longint page = longint'(aw.addr) >> 12;
+
+      // Not looked up before its data is in
       query(DrainWritesToPage, page, 0, busy);
-      check(busy, "drain: a write waiting for its data does not show for its page");
+      check(!busy, "drain: a write waiting for its data shows for its page");
+      query(DrainXlatToFrame, 0, page, busy);
+      check(!busy, "drain: a write waiting for its data shows for its frame");
+
+      // Looked up, with the near write held back
+      near_ready_percent = 0;
+      hold_w = 1'b0;
+      repeat (20) @(posedge clk);
+      query(DrainWritesToPage, page, 0, busy);
+      check(busy, "drain: a looked-up write does not show for its page");
       query(DrainWritesToPage, page + 1, 0, busy);
       check(!busy, "drain: a write shows for another page");
       query(DrainXlatToFrame, 0, page, busy);
       check(busy, "drain: a write holding a translation does not show for its frame");
       query(DrainXlatToFrame, 0, page + 1, busy);
       check(!busy, "drain: a translation shows for another frame");
-      hold_w = 1'b0;
+      near_ready_percent = 100;
       wait_idle(2000, "drain");
       query(DrainWritesToPage, page, 0, busy);
       check(!busy, "drain: a finished write still shows");
