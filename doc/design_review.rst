@@ -1041,3 +1041,62 @@ fails on the RTL before its fix.
        only on another tracker, so the Interface specification (Ordering)
        now states the rule for the host. Listed in the known issues.
      - none
+
+Write lookups after the W beats
+-------------------------------
+
+A host write looks its page up only once all its W beats are in, and a
+demotion waits only for the writes to its page whose lookup had started when
+it locked the page. This change was reviewed from the specification and the
+architecture alone, with a plan in which the lookup started when the write
+took its line slots. The findings below are the result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R10-1
+     - Every frame is held. A one-line write (ID 0) to a FAR page sends its
+       beat and waits for a frame, and a second one (ID 1, another FAR page)
+       is accepted with its beat held back until the first write's B. With
+       the lookup at slot allocation the second write waits for a frame
+       without its data, and a freed frame can go to it, so the first one
+       waits for another demotion or times out.
+     - minor
+     - Fixed: the lookup starts in the cycle after the last W beat.
+     - ``top_write_late_beats_frame``, ``top_write_late_beats_demotion``
+   * - R10-2
+     - Planned reset with a one-line write to a ZERO page accepted behind a
+       write whose beat the host holds back. ``ENABLE`` is cleared,
+       ``JOBS_BUSY`` reads 0, and ``FLUSH`` and ``SAVE`` are accepted. The
+       beats then come, the write starts a zero fill after the save and
+       answers OKAY, and after ``RESTORE`` the page reads ZERO and the frame
+       is dropped as a double use. A write waiting for an older overlapping
+       access could look up late in the same way before this change.
+     - serious
+     - Fixed in the specification: a planned reset waits until every host
+       request accepted before it has answered, and only then polls
+       ``JOBS_BUSY`` (Registers, Planned reset).
+     - none, a rule for software
+   * - R10-3
+     - The table of requests that meet said that a host write to a page
+       under demotion always aborts it. A write looked up before the lock
+       is waited for instead, and one looked up after the commit sees the
+       page in its new state.
+     - minor
+     - Fixed in the specification (Requests that meet).
+     - ``top_write_slots_behind_frame_wait``
+   * - R10-4
+     - The specification did not say when a write gives up its translation.
+       Held to its host B, a write whose B waits behind an older write of
+       the same ID, which waits for a frame, would keep the frame that a
+       ``RELEASE`` of its page frees for that older write.
+     - minor
+     - Fixed in the specification: a write holds its page and frame from
+       its lookup to its last near B (Page protocol, Frames and far slots).
+     - ``top_write_same_id_release``
