@@ -115,18 +115,18 @@ exist for them, so an RTL change is needed before these units are laid out.
    * - Path
      - Reason
    * - ``mtc_host``, ``near_rsp_i`` to the read slot flags
-       (``poisoned_q``, ``filled_o``, ``forwarded_q``), -256.8 ps
+       (``poisoned_q``, ``filled_o``, ``forwarded_q``), -297.5 ps
      - The near R ID selects the tracker entry's slot among 64 entries,
        which then sets one flag of 64. The source side of the arbiter
        boundary keeps 1,000 ps of the period, and the arbiter's own part of
        the near response path leaves it no more. The read data module has
        not changed since a run that gave -147.7 ps on this path, so the
        figure moves with how the rest of the unit is mapped.
-   * - ``mtc_host``, write tracker allocation to ``meta_req_o``, -91.9 ps,
+   * - ``mtc_host``, read tracker allocation to ``meta_req_o``, -61.5 ps,
        and ``mtc_meta``, ``host_req_i`` to the way RAM address, -42.4 ps
-     - The host request to the metadata unit runs from the write
+     - The host request to the metadata unit runs from the read
        allocation through the request mux into the set index and the
-       address pins of 16 way RAMs. The two units need about 1,350 ps and
+       address pins of 16 way RAMs. The two units need about 1,310 ps and
        1,290 ps of it, against 1,250 ps each, and before placement one
        unbuffered gate drives the 16 macros.
    * - ``mtc_meta``, ``near_rsp_i`` to the MSHR state, -45.9 ps

@@ -214,7 +214,7 @@ The units under the budgets above (`make synth MTC_UNIT=...`):
 | `mtc_decomp` | 198,180 | 31,817 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +173.2 | 0 |
 | `mtc_alloc` | 101,879 | 12,984 | none | -28.7 | 3 |
 | `mtc_meta` | 76,296 | 64,561 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -45.9 | 47 |
-| `mtc_host` | 252,977 | 38,384 | 25 `fakeregfile_64x64` | -256.8 | 231 |
+| `mtc_host` | 257,256 | 38,901 | 25 `fakeregfile_64x64` | -297.5 | 231 |
 
 Three units fail alone where the whole block passes: the host's and the
 allocator's near response paths, the metadata unit's near B path, and the
@@ -225,8 +225,11 @@ RTL that differs from it only in units they do not contain. The decoder's
 row is its netlist timed again after its start port got its own split. The
 host's near response path to the read slot flags ends in
 `mtc_host_read_data`, which has not changed since the run that gave it
--147.7 ps, so that figure moves with how the rest of the unit is mapped. The
-path meets in the whole block.
+-147.7 ps, so that figure moves with how the rest of the unit is mapped
+(-256.8 ps in the run before the write lookup change). The path meets in the
+whole block. Since write lookups leave from registers, the host's request to
+the metadata unit starts at the read tracker allocation (-61.5 ps, against
+-91.9 ps from the write allocation before).
 
 ### Gate-level checks
 
