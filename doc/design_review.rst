@@ -174,7 +174,8 @@ line of ``dv/tests.list``, a model is run by ``make model``, and a proof by
        ``top_full_near_write_far``, ``top_write_slots_behind_frame_wait``,
        ``top_write_slots_far_later_writes``, ``top_held_release_translation``,
        ``top_read_slots_behind_locked_page``,
-       ``top_read_slots_full_near_write_mix``
+       ``top_read_slots_full_near_write_mix``,
+       ``top_migration_write_traffic``
 
 Changed decoder, compressor and bandwidth cap
 ---------------------------------------------

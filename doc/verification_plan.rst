@@ -478,6 +478,12 @@ models.
      - every write answers OKAY within half of ``WRITE_WAIT_TIMEOUT`` of its AW, demotions free frames, the first demand job after the sweep starts is the waiting write's promotion, the released frame goes to the waiting write within 4,000 cycles, and every page reads back
    * - one-line reads waiting for the lock of a promotion, a write promotion, a zero fill or a serve job with a 64-line read and more reads behind them, with and without free frames and with a write waiting for a frame. Then a full near tier with 64-line FAR reads, one-line reads and writes of 1 to 64 lines
      - every read returns its data and every write answers OKAY, each within four ``JOB_TIMEOUT`` periods of acceptance (the mix, one period per open write and one more), with no ``JOB_TIMEOUT``, ``CAPACITY`` or log entry
+   * - every frame in use, a one-line write to a FAR page waiting for a frame, and a second write whose beat the host sends only after the first write's B, to another FAR page (16 rounds at offsets over two ``RETRY_BACKSTOP`` periods) or to a NEAR page that the sweep demotes, before or while the demotion runs
+     - the first demand job after the sweep starts is the first write's promotion, which answers OKAY within a quarter of ``WRITE_WAIT_TIMEOUT`` of the sweep start. The demotion of the NEAR page is neither aborted nor held while the beat is held back, and the late write then answers OKAY and reads back
+   * - every frame in use, a write waiting for a frame, and a later write of the same ID to a NEAR page that has its near B while its host B waits behind the first, then ``RELEASE`` of that page
+     - the released frame goes to the waiting write within 4,000 cycles, and both B responses come back in order with OKAY
+   * - random writes of 1 to 64 lines and reads of 1 to 64 lines over NEAR, FAR and ZERO pages with a near tier of 24 to 47 frames, every frame in use and migration running, four seeds
+     - every transaction answers OKAY within 20,000 cycles of its address handshake, ``CAPACITY`` stays 0, the log stays empty, and every page reads back
 
 Targets
 -------

@@ -41,6 +41,24 @@ void set_policy(Bench& bench, uint32_t low, uint32_t high, uint64_t sweep_start,
   bench.apb_write(MTC_BW_BURST, bw_burst);
 }
 
+void start_frames_in_use(Bench& bench) {
+  fixed_latency(bench.near, 30);
+  fixed_latency(bench.far, 30);
+  bench.start(false);
+  full_speed_host(bench);
+  TB_CHECK(bench.apb_read(MTC_FREE_FRAMES) == 0, "FREE_FRAMES %u with every frame preloaded",
+           bench.apb_read(MTC_FREE_FRAMES));
+}
+
+void open_sweep(Bench& bench, bool migrate) {
+  bench.apb_write(MTC_SWEEP_INTERVAL, 1);
+  bench.apb_write(MTC_BW_BYTES, 0x100000);
+  bench.apb_write(MTC_BW_BURST, 0x100000);
+  bench.apb_write(MTC_LOW_WATERMARK, 0);
+  bench.apb_write(MTC_HIGH_WATERMARK, 0x3FFFFFF);
+  bench.enable(true, migrate);
+}
+
 void quiesce(Bench& bench, uint64_t cycles) {
   bench.enable(true, false);
   bench.run(cycles);

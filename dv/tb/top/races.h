@@ -17,6 +17,12 @@ void set_policy(Bench& bench, uint32_t low, uint32_t high, uint64_t sweep_start,
 // Stops the sweep and lets the jobs in flight finish
 void quiesce(Bench& bench, uint64_t cycles = 8000);
 
+// Fixed 30-cycle memories and a full-speed host, started on a preloaded layout with every frame in use
+void start_frames_in_use(Bench& bench);
+
+// The sweep on every cycle with LOW_WATERMARK 0 and a cap that never holds a job back
+void open_sweep(Bench& bench, bool migrate);
+
 // Allocator areas of the near tier
 uint64_t slot_count(const Layout& layout, unsigned size_class);
 uint64_t ring_address(const Layout& layout, unsigned size_class);

@@ -20,12 +20,7 @@ TOP_TEST(held_release_translation) {
   bench.model.page(page_a).write_may_fail = true;
   const uint64_t frame_zero = layout.frame_addr(0);
 
-  fixed_latency(bench.near, 30);
-  fixed_latency(bench.far, 30);
-  bench.start(false);
-  full_speed_host(bench);
-  TB_CHECK(bench.apb_read(MTC_FREE_FRAMES) == 0, "FREE_FRAMES %u with every frame preloaded",
-           bench.apb_read(MTC_FREE_FRAMES));
+  start_frames_in_use(bench);
   const uint32_t write_wait = bench.apb_read(MTC_WRITE_WAIT_TIMEOUT);
   bench.watchdog_cycles = uint64_t(write_wait) * 2;
 

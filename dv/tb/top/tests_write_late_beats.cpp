@@ -14,19 +14,9 @@ struct LateBeatsRun {
 
 // Demotions wait for LOW_WATERMARK, background promotions never run, and the cap never holds a job back
 void program_policy(Bench& bench, LateBeatsRun& run, bool migrate) {
-  fixed_latency(bench.near, 30);
-  fixed_latency(bench.far, 30);
-  bench.start(false);
-  TB_CHECK(bench.apb_read(MTC_FREE_FRAMES) == 0, "FREE_FRAMES %u with every frame preloaded",
-           bench.apb_read(MTC_FREE_FRAMES));
-  bench.apb_write(MTC_SWEEP_INTERVAL, 1);
-  bench.apb_write(MTC_BW_BYTES, 0x100000);
-  bench.apb_write(MTC_BW_BURST, 0x100000);
-  bench.apb_write(MTC_LOW_WATERMARK, 0);
-  bench.apb_write(MTC_HIGH_WATERMARK, 0x3FFFFFF);
-  bench.enable(true, migrate);
+  start_frames_in_use(bench);
+  open_sweep(bench, migrate);
 
-  full_speed_host(bench);
   run.write_wait = bench.apb_read(MTC_WRITE_WAIT_TIMEOUT);
   run.job_timeout = bench.apb_read(MTC_JOB_TIMEOUT);
   TB_CHECK(run.write_wait == MTC_WRITE_WAIT_TIMEOUT_RESET && run.job_timeout == MTC_JOB_TIMEOUT_RESET,

@@ -21,12 +21,7 @@ TOP_TEST(write_same_id_release) {
   bench.model.page(page_first).write_may_fail = true;
   bench.model.page(page_second).write_may_fail = true;
 
-  fixed_latency(bench.near, 30);
-  fixed_latency(bench.far, 30);
-  bench.start(false);
-  full_speed_host(bench);
-  TB_CHECK(bench.apb_read(MTC_FREE_FRAMES) == 0, "FREE_FRAMES %u with every frame preloaded",
-           bench.apb_read(MTC_FREE_FRAMES));
+  start_frames_in_use(bench);
   const uint32_t write_wait = bench.apb_read(MTC_WRITE_WAIT_TIMEOUT);
   bench.watchdog_cycles = uint64_t(write_wait) * 2;
 

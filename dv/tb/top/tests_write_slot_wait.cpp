@@ -38,20 +38,10 @@ void start_without_frames(Bench& bench, SlotWaitRun& run) {
   for (unsigned i = 0; i < kNearPages; i++) bench.preload_near(kFirstNear + i, text[i]);
   for (unsigned i = 0; i < kFarPages; i++) run.far.push_back(bench.preload_far(kFirstFar + i, text[kNearPages + i]));
 
-  fixed_latency(bench.near, 30);
-  fixed_latency(bench.far, 30);
-  bench.start(false);
-  TB_CHECK(bench.apb_read(MTC_FREE_FRAMES) == 0, "FREE_FRAMES %u with every frame preloaded",
-           bench.apb_read(MTC_FREE_FRAMES));
-  bench.apb_write(MTC_SWEEP_INTERVAL, 1);
-  bench.apb_write(MTC_BW_BYTES, 0x100000);
-  bench.apb_write(MTC_BW_BURST, 0x100000);
-  bench.apb_write(MTC_LOW_WATERMARK, 0);
-  bench.apb_write(MTC_HIGH_WATERMARK, 0x3FFFFFF);
-  bench.enable(true, true);
+  start_frames_in_use(bench);
+  open_sweep(bench, true);
 
   // Every AW goes out while B's beats are held up, as the host sends AWs without waiting for W
-  full_speed_host(bench);
   bench.host.config.max_w_ahead = 32;
   run.write_wait = bench.apb_read(MTC_WRITE_WAIT_TIMEOUT);
   TB_CHECK(run.write_wait == MTC_WRITE_WAIT_TIMEOUT_RESET, "WRITE_WAIT_TIMEOUT %#x, reset value expected",
