@@ -218,8 +218,8 @@ Stage 0 picks a port round robin. The grant that selects the request payload
 carries a large load, so the port readys come from a second copy of the
 grant with its own one-hot pointer, and assertions keep the two equal.
 
-The host port sends a fresh lookup in the cycle its tracker is allocated, so
-a hit reaches near AR four cycles after the AR handshake. A write looks its
+A read sends its fresh lookup in the cycle its tracker is allocated, so a
+hit reaches near AR four cycles after the AR handshake. A write looks its
 page up only once all its W beats are merged into its line slots. With no
 older access to wait for, it sends its lookup in the cycle after its last
 beat, from registers, so W never reaches the lookup request. The later start
@@ -400,8 +400,8 @@ engine sends the read's forward lines to the tracker poisoned itself.
 A demotion locks a NEAR page for the sweep, waits until no write whose lookup
 of the page had started is outstanding, streams the frame into the
 compressor and then makes one conditional commit. A write that looks the
-page up later aborts it. If a host write set the lock's abort flag
-in the meantime nothing is committed. Otherwise the page becomes ZERO, stays
+page up after the lock and before the commit sets the lock's abort flag, and
+then nothing is committed. Otherwise the page becomes ZERO, stays
 NEAR as incompressible, or is written to a freshly allocated far slot and
 becomes FAR once every far write has its B.
 

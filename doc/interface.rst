@@ -32,10 +32,11 @@ must reset the memory controllers together with the block. Registers return
 to their reset values, so the block comes out of reset disabled. The metadata
 cache comes out empty, and dirty entries that were not flushed are lost.
 Software therefore runs a table initialization after a cold reset. Before a
-planned reset it disables the block, waits for the migration jobs to finish,
-flushes the cache and runs an allocator save, and after the reset it runs an
-allocator restore. The save is refused when a job or a dirty entry could still
-be lost (Registers, Commands).
+planned reset it disables the block, waits for the host requests and the
+migration jobs in flight, flushes the cache and runs an allocator save, and
+after the reset it runs an allocator restore (Registers, Planned reset). The
+save is refused when a job or a dirty entry could still be lost (Registers,
+Commands).
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -252,15 +253,15 @@ own lock. The lookup that finds a page FAR (host read or write) or ZERO (host
 write) takes the lock in the same operation, so two requests can never start
 two jobs on one page. A request that finds the page locked by a promotion,
 serve or zero-fill job waits for the unlock and then looks the page up again.
-A page locked by a demotion stays usable, and a host write to it aborts the
-demotion (nothing is committed and the page stays NEAR with its frame).
+A page locked by a demotion stays usable. A host write that looks the page
+up after the lock and before the commit aborts the demotion, and the page
+stays NEAR with its frame. A write that looks the page up after the commit is
+handled as a write to the page in its new state.
 
 A host write is looked up only once all its W beats have been taken. Until
-then it takes no lock and does not wait for a frame, and a demotion of its
-page neither waits for it nor is aborted by it. A demotion waits only for the
-writes to its page whose lookup had started when it locked the page, and a
-write holds its page and frame from its lookup to its last near B, not to
-its host B.
+then it takes no lock and does not wait for a frame. A demotion waits until
+every write to its page whose lookup had started when it locked the page has
+its last near B.
 
 A host write waits for a frame from its first answer of no free frame until
 its lookup ends. Meanwhile a host read of a FAR page starts its job only when
@@ -378,10 +379,10 @@ Frames and far slots
 A frame or far slot is returned to the allocator only when every write to it
 has its B and no host transaction still holds a translation to it. A host
 read holds its translation until its near R data is in, and a host write
-until its near B. A frame or
-slot whose write failed or never answered is retired (logged, never reused).
-So at any time each frame and each far sector belongs to at most one page, and
-a late write can never reach a frame's next owner.
+until its last near B. A frame or slot whose write failed or never answered
+is retired (logged, never reused). So at any time each frame and each far
+sector belongs to at most one page, and a late write can never reach a
+frame's next owner.
 
 Metadata entry
 --------------
@@ -740,7 +741,7 @@ Requests that meet
    * - same page, two host requests that both need a job
      - the first lookup starts the job, the second waits for its unlock and replays against the new state
    * - same page, host write and demotion
-     - a write looked up before the demotion locked the page is waited for and the demotion goes on, a write looked up after the lock and before the commit aborts it (nothing is committed, the page stays NEAR with its data), and a write looked up after the commit is handled as a write to the page in its new state
+     - the demotion waits for a write whose lookup started before its lock and is aborted by one looked up after the lock and before the commit (see Jobs and locks)
    * - same page, host read and demotion
      - the read is served from the frame, the demotion goes on, and the frame is freed only after the read's near traffic has completed
    * - same page, sweep promotion and demand request

@@ -11,11 +11,8 @@ counters, and the bandwidth cap on background jobs.
 A host read of a FAR page is promoted when a near frame is free and no host
 write is waiting for one. Otherwise it runs as a serve job, which returns the
 lines from the decompress buffer and leaves the page FAR. A background
-promotion started while a write waits ends without taking a frame. A write
-waits from its first ``RetryNoFrame`` answer until it leaves its lookup, so a
-frame freed by a demotion in that time goes to a waiting write. A write is
-looked up only once all its W beats are in (Interface specification, Page
-protocol), so each waiting write has its data.
+promotion started while a write waits ends without taking a frame. A frame
+freed while writes wait for one goes to a waiting write (Page protocol).
 
 Traffic at the ports
 --------------------
@@ -68,8 +65,7 @@ except while free frames are short.
 The decoded lines of the current decode and the 64 zero lines of a zero fill
 take turns on the engine's frame write path. Zero fills of different job
 slots are served in turn after the last one served, so a burst of zero fills
-on two slots cannot hold off a third slot until its watchdog fires
-(``top_init_after_traffic`` ran into this with a fixed order).
+on two slots cannot hold off a third slot until its watchdog fires.
 
 A demand promotion or serve job that waits for a stream buffer, or holds
 one while a background promotion decodes ahead of it, preempts that
@@ -276,8 +272,9 @@ the counter named. Only the outcomes of the last row are logged.
    * - stream longer than 3,584 bytes
      - ``INCOMPRESSIBLE``
      - NEAR with ``incompressible`` set
-   * - commit answered aborted because a host write reached the page, or the
-       watchdog fired while the demotion waited for the page's writes
+   * - commit answered aborted because a host write looked the page up after
+       the lock, or the watchdog fired while the demotion waited for the
+       page's writes
      - ``ABORT``
      - NEAR, and a slot already written is freed
    * - the class of the stream has no free slot
@@ -287,7 +284,7 @@ the counter named. Only the outcomes of the last row are logged.
      - none
      - NEAR
    * - near or far SLVERR, or the watchdog fired once compression had started,
-       even if a host write has reached the page since
+       even if a host write has looked the page up after the lock
      - error counter and log
      - NEAR, and the new slot is freed or retired
 
@@ -365,11 +362,10 @@ would never be started. For example, with 20 dry class-1 pages, 16 are
 entered and the other four are compressed on every turn, not only the three
 that happen to find a free job.
 
-The commit of a demotion is one conditional metadata operation. A host write
-that reaches the page before it sets the abort flag, and the commit then
-answers aborted. A write looked up after the commit finds the page FAR and
-locked, waits for the unlock and promotes the page again. Either way the
-write's data is kept.
+The commit of a demotion is one conditional metadata operation. The lookup
+of a host write that aborts the demotion (Jobs and locks) sets the lock's
+abort flag, and the commit then answers aborted and leaves the page NEAR with
+the write's data.
 
 Other counters
 --------------

@@ -307,18 +307,17 @@ A planned reset takes these steps:
 
 1. Clear ``CTRL.ENABLE``. Background jobs that have not yet been given the
    compressor or a stream buffer end without a commit.
-2. Wait until every host read and write accepted before has answered, then
-   poll ``STATUS`` until ``JOBS_BUSY`` reads 0. The jobs that were already
-   running commit their pages first.
+2. Wait until every host read and write accepted before step 1 has its
+   response, then poll ``STATUS`` until ``JOBS_BUSY`` reads 0. The jobs that
+   were already running commit their pages first.
 3. Run ``FLUSH``.
 4. Run ``SAVE``.
 5. After the reset, program the same layout, run ``RESTORE`` and then set
    ``ENABLE``.
 
-A host request still in flight may not have looked its page up yet (a write
-is looked up only once all its W beats are in), and a lookup after the
-``SAVE`` can start a job that the reset then loses, which is why step 2 waits
-for the host first.
+We wait for the host first because a request in flight may not have looked
+its page up, and a lookup after the ``SAVE`` can start a job that the reset
+loses.
 
 ``SAVE`` is refused while ``JOBS_BUSY`` is 1, or while the metadata cache may
 hold an entry that was made dirty after the start of the last ``FLUSH``. A
