@@ -171,11 +171,12 @@ line of ``dv/tests.list``, a model is run by ``make model``, and a proof by
        write whose beats wait behind a longer write neither holds back a
        demotion nor takes a freed frame.
      - ``top_full_near_far_reads``, ``top_far_serve``,
-       ``top_full_near_write_far``, ``top_write_slots_behind_frame_wait``,
+       ``top_full_near_write_far_s1`` to ``_s4``,
+       ``top_write_slots_behind_frame_wait``,
        ``top_write_slots_far_later_writes``, ``top_held_release_translation``,
        ``top_read_slots_behind_locked_page``,
-       ``top_read_slots_full_near_write_mix``,
-       ``top_migration_write_traffic``
+       ``top_read_slots_full_near_write_mix_s1`` and ``_s2``,
+       ``top_migration_write_traffic_s1`` to ``_s4``
 
 Changed decoder, compressor and bandwidth cap
 ---------------------------------------------
@@ -713,10 +714,9 @@ so both unlock within the 4,096 cycles of ``JobEndsWithinBound``.
        ``CMD_STATUS``) while a job holds a slot, the delayed free path is
        not empty, or the metadata unit may hold an entry dirtied since the
        last ``FLUSH`` started. A new ``STATUS.JOBS_BUSY`` bit shows pending
-       jobs. The register section now gives the order ``ENABLE`` cleared,
-       ``JOBS_BUSY`` polled until 0, ``FLUSH``, ``SAVE``. A demotion that
-       gave up its far burst holds its slot until the burst ends, so a
-       ``SAVE`` in that window is refused as well.
+       jobs. The order to follow is given in Registers, Planned reset. A
+       demotion that gave up its far burst holds its slot until the burst
+       ends, so a ``SAVE`` in that window is refused as well.
      - ``top_planned_reset_in_flight`` (old order, the first
        ``SAVE`` is refused and the retry after a second ``FLUSH`` restores
        every page), ``top_planned_reset_documented``,
@@ -900,8 +900,9 @@ its fix. The constraint cases were checked by timing runs.
        to a run extends it, and only with all eight runs in use does a
        block join the nearest run. The limit is stated in the Interface
        specification, Checks on a fill.
-     - ``top_damaged_table_region``, ``top_damaged_table_region_boundary``,
-       ``top_damaged_table_eight_regions``,
+     - ``top_damaged_table_region``,
+       ``top_damaged_table_region_boundary_s1`` and ``_s3``,
+       ``top_damaged_table_eight_regions_s1`` and ``_s2``,
        ``top_damaged_table_ninth_region``, ``top_meta_wb_failed_runs``,
        ``meta_ranges`` (pass)
    * - R8-5
@@ -917,7 +918,7 @@ its fix. The constraint cases were checked by timing runs.
        reads the serve jobs held every lock entry, so the sweep could not
        lock a page to demote (seed 4 showed no demotion at all). A read now
        leaves the last free lock entry while a write waits.
-     - ``top_full_near_write_far`` seeds 1 to 4 and
+     - ``top_full_near_write_far_s1`` to ``_s4`` and
        ``top_full_near_write_during_reads`` (pass)
    * - R8-6
      - A 64-line write to a FAR page whose promotion's first frame write
@@ -930,8 +931,9 @@ its fix. The constraint cases were checked by timing runs.
        job started, or its promotion failed) is answered Aborted in stage 1
        and changes nothing. Reads that heard their own demand job are
        handled the same way.
-     - ``top_failed_promotion_no_replay``, ``top_failed_promotion_backstop``
-       (pass), ``host`` and ``meta_answers`` proofs
+     - ``top_failed_promotion_no_replay_s1`` and ``_s2``,
+       ``top_failed_promotion_backstop_s1`` and ``_s2`` (pass), ``host``
+       and ``meta_answers`` proofs
    * - R8-7
      - Every unit port had a maximum delay of 40% of the period, so a path
        from a flop of one unit to a flop of another was allowed 2,900 ps in
@@ -1021,8 +1023,8 @@ fails on the RTL before its fix.
        one is older and shares a line with it. The compare is made when a
        stage loads and kept in a flop.
      - ``top_channel_read_past_held_b``, ``top_channel_read_past_missing_w``,
-       ``top_channel_independence_mix`` seeds 1 to 4, ``host`` bench and
-       proof (pass)
+       ``top_channel_independence_keep_rule_s1`` to ``_s4``, ``host`` bench
+       and proof (pass)
    * - R9-5
      - With RREADY held low, a 64-line read of page 2, a one-line read of
        page 3 and a one-line write to page 4. The write gets no B, and its
@@ -1030,8 +1032,8 @@ fails on the RTL before its fix.
        for the staged read, which waited for read slots.
      - serious
      - Fixed by the change of R9-4.
-     - ``top_channel_write_past_held_r``, ``top_channel_independence_mix``
-       (pass)
+     - ``top_channel_write_past_held_r``,
+       ``top_channel_independence_keep_rule_s1`` to ``_s4`` (pass)
    * - R9-6
      - A staged request that shares a line with an older request of the
        other kind still waits for it, and the later requests of its channel
@@ -1068,21 +1070,22 @@ took its line slots. The findings below are the result.
        the lookup at slot allocation the second write waits for a frame
        without its data, and a freed frame can go to it, so the first one
        waits for another demotion or times out.
-     - minor
+     - serious
      - Fixed: the lookup starts in the cycle after the last W beat.
-     - ``top_write_late_beats_frame``, ``top_write_late_beats_demotion``
+     - ``top_write_late_beats_frame``, ``top_write_late_beats_demotion``,
+       ``top_write_late_beats_demotion_in_flight``
    * - R10-2
      - Planned reset with a one-line write to a ZERO page accepted behind a
        write whose beat the host holds back. ``ENABLE`` is cleared,
        ``JOBS_BUSY`` reads 0, and ``FLUSH`` and ``SAVE`` are accepted. The
        beats then come, the write starts a zero fill after the save and
        answers OKAY, and after ``RESTORE`` the page reads ZERO and the frame
-       is dropped as a double use. A write waiting for an older overlapping
-       access could look up late in the same way before this change.
+       is dropped as a double use. A write that waits for an older access
+       to a common line looks up late in the same way.
      - serious
      - Fixed in the specification: a planned reset waits until every host
-       request accepted before it has answered, and only then polls
-       ``JOBS_BUSY`` (Registers, Planned reset).
+       request accepted before ``ENABLE`` is cleared has answered, and only
+       then polls ``JOBS_BUSY`` (Registers, Planned reset).
      - none, a rule for software
    * - R10-3
      - The table of requests that meet said that a host write to a page
@@ -1090,8 +1093,10 @@ took its line slots. The findings below are the result.
        is waited for instead, and one looked up after the commit sees the
        page in its new state.
      - minor
-     - Fixed in the specification (Requests that meet).
-     - ``top_write_slots_behind_frame_wait``
+     - Fixed in the specification (Page protocol, Jobs and locks, and
+       Requests that meet).
+     - ``top_write_late_beats_demotion``,
+       ``top_write_late_beats_demotion_in_flight``
    * - R10-4
      - The specification did not say when a write gives up its translation.
        Held to its host B, a write whose B waits behind an older write of

@@ -332,17 +332,18 @@ Open weaknesses
        dry page table, the save guard and the turn order of zero fills. It
        found two faults, both fixed. A fresh host read cut in on a near AR
        grant parked on metadata (R7-1), and with a slow near tier a forwarded
-       line reached a read tracker that had not taken its job (R7-2). That review
-       did not test host requests that are still in flight when ``ENABLE`` is
-       cleared for a planned reset. Their lookups can still start demand jobs
-       while ``ENABLE`` is clear. Rows R8-1 to R8-8 come from a run of the
-       whole block at both sizes with the layout constraints. They found six
-       RTL faults and two faults of the constraints, all fixed. Rows R9-1
+       line reached a read tracker that had not taken its job (R7-2). Rows
+       R8-1 to R8-8 come from a run of the whole block at both sizes with the
+       layout constraints. They found six RTL faults and two faults of the
+       constraints, all fixed. Rows R9-1
        to R9-6 come from a check of the three ports against the handshake
        dependencies of AXI and the Ordering section, with memories that wait
        for WVALID before AWREADY and a host that holds its readys low. They
        found five faults, all fixed, and the stage wait of row R9-6, which
-       the specification now states.
+       the Interface specification states (Ordering). Rows R10-1 to R10-4
+       come from the review of write lookups after the W beats. R10-2 is met
+       by a software rule (Registers, Planned reset), and no test runs a
+       planned reset with host requests in flight.
    * - Allocator slot proof run time
      - The slot rule and the invariant on the watched slot's holders are
        proved unbounded by k-induction over 1 step with smtbmc bitwuzla, in

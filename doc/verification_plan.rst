@@ -474,10 +474,10 @@ models.
      - the write, and a second one waiting on the same job, answers SLVERR within the job's bound, ``JOB_TIMEOUT`` is logged once, the page keeps its state and NEAR pages are served meanwhile
    * - the host holds BREADY low over 34 one-line writes, holds RREADY low over a 64-line read and a read waiting for slots, or sends 33 AWs without their W beats, then reads or writes a NEAR page on lines that no held transaction touches. ``channel_independence_mix`` repeats this in 40 rounds of random length on shared pages, with reads and writes on the held lines mixed in
      - the unrelated read or write completes while the channel stays held, within two near round trips, two cycles per beat and 64 cycles. After the release every transaction completes, transactions on common lines keep acceptance order, and the flushed table matches the model. The mix sends its second unrelated batch after the transactions on held lines and fails (marked known, see the known issues), and its ``keep_rule`` runs send that batch ahead of them, as the Interface specification (Ordering) asks of a host
-   * - 16 frames all NEAR, a one-line write to a FAR page answered with no free frame, then a 64-line write that needs every write slot, then one-line writes to each NEAR page, with the sweep started later. Again with the later writes to FAR and ZERO pages, and with the frame freed by ``RELEASE`` of a page that a write queued behind the 64-line one will write
+   * - 16 frames all NEAR, a one-line write to a FAR page answered with no free frame, then a 64-line write that needs every write slot, then one-line writes to each NEAR page, with the sweep started later. Again with the later writes to FAR and ZERO pages, and with the frame freed by ``RELEASE`` of a page that a write queued behind the 64-line one will write, or with that ``RELEASE`` alone
      - every write answers OKAY within half of ``WRITE_WAIT_TIMEOUT`` of its AW, demotions free frames, the first demand job after the sweep starts is the waiting write's promotion, the released frame goes to the waiting write within 4,000 cycles, and every page reads back
    * - one-line reads waiting for the lock of a promotion, a write promotion, a zero fill or a serve job with a 64-line read and more reads behind them, with and without free frames and with a write waiting for a frame. Then a full near tier with 64-line FAR reads, one-line reads and writes of 1 to 64 lines
-     - every read returns its data and every write answers OKAY, each within four ``JOB_TIMEOUT`` periods of acceptance (the mix, one period per open write and one more), with no ``JOB_TIMEOUT``, ``CAPACITY`` or log entry
+     - every read returns its data and every write answers OKAY, each within four ``JOB_TIMEOUT`` periods of acceptance, and in the mix within one period per open write and one more, with no ``JOB_TIMEOUT``, ``CAPACITY`` or log entry
    * - every frame in use, a one-line write to a FAR page waiting for a frame, and a second write whose beat the host sends only after the first write's B, to another FAR page (16 rounds at offsets over two ``RETRY_BACKSTOP`` periods) or to a NEAR page that the sweep demotes, before or while the demotion runs
      - the first demand job after the sweep starts is the first write's promotion, which answers OKAY within a quarter of ``WRITE_WAIT_TIMEOUT`` of the sweep start. The demotion of the NEAR page is neither aborted nor held while the beat is held back, and the late write then answers OKAY and reads back
    * - every frame in use, a write waiting for a frame, and a later write of the same ID to a NEAR page that has its near B while its host B waits behind the first, then ``RELEASE`` of that page
@@ -870,7 +870,10 @@ its frame and a FAR page its far slot, that no host access goes through a
 stale translation, that commits and unlocks happen only under a lock, and
 that the system never gets stuck short of completing every request. It leaves
 out the cache (every lookup is one pipeline operation), narrow bursts,
-several lines per page, watchdogs and allocator faults.
+several lines per page, W beats, watchdogs and allocator faults. A write
+carries its data from acceptance and may look its page up at any point after
+its hazard wait. A demotion waits for every open host write, not only for the
+writes whose lookup has started.
 
 The metadata-pipeline model (``model/meta_pipeline.m``) is cycle by cycle:
 one set of one way, two pages, two MSHRs, a two-entry victim buffer, one lock
