@@ -397,8 +397,8 @@ counts the promotion. A job whose watchdog fires before its decode starts is
 withdrawn the same way. The decoder never sees a withdrawn demand read, so the
 engine sends the read's forward lines to the tracker poisoned itself.
 
-A demotion locks a NEAR page for the sweep, waits until no write whose lookup
-of the page had started is outstanding, streams the frame into the
+A demotion locks a NEAR page for the sweep, waits until no write that has
+looked the page up is outstanding, streams the frame into the
 compressor and then makes one conditional commit. A write that looks the
 page up after the lock and before the commit sets the lock's abort flag, and
 then nothing is committed. Otherwise the page becomes ZERO, stays

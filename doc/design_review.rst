@@ -167,7 +167,7 @@ line of ``dv/tests.list``, a model is run by ``make model``, and a proof by
        rather than promoted, background promotions take no frame, and a read
        does not take the last free lock entry, so the sweep can start a
        demotion. A write looks its page up only once all its W beats are in,
-       and a demotion waits only for writes looked up before its lock, so a
+       and a demotion waits only for writes that have looked its page up, so a
        write whose beats wait behind a longer write neither holds back a
        demotion nor takes a freed frame.
      - ``top_full_near_far_reads``, ``top_far_serve``,
@@ -1049,8 +1049,7 @@ Write lookups after the W beats
 -------------------------------
 
 A host write looks its page up only once all its W beats are in, and a
-demotion waits only for the writes to its page whose lookup had started when
-it locked the page. This change was reviewed from the specification and the
+demotion waits only for the writes that have looked its page up. This change was reviewed from the specification and the
 architecture alone, with a plan in which the lookup started when the write
 took its line slots. The findings below are the result.
 

@@ -260,8 +260,12 @@ handled as a write to the page in its new state.
 
 A host write is looked up only once all its W beats have been taken. Until
 then it takes no lock and does not wait for a frame. A demotion waits until
-every write to its page whose lookup had started when it locked the page has
-its last near B.
+no write that has looked its page up still waits for its last near B. The
+demotion asks the host port again until the answer is empty, so a write
+that looks the page up after the lock also holds it back, although that
+write has already decided the abort.
+A steady run of such writes keeps the demotion waiting until its
+``JOB_TIMEOUT``, and it ends aborted either way.
 
 A host write waits for a frame from its first answer of no free frame until
 its lookup ends. Meanwhile a host read of a FAR page starts its job only when
@@ -741,7 +745,7 @@ Requests that meet
    * - same page, two host requests that both need a job
      - the first lookup starts the job, the second waits for its unlock and replays against the new state
    * - same page, host write and demotion
-     - the demotion waits for a write whose lookup started before its lock and is aborted by one looked up after the lock and before the commit (see Jobs and locks)
+     - the demotion waits for every write that has looked the page up and is aborted by one looked up after the lock and before the commit (see Jobs and locks)
    * - same page, host read and demotion
      - the read is served from the frame, the demotion goes on, and the frame is freed only after the read's near traffic has completed
    * - same page, sweep promotion and demand request

@@ -150,7 +150,7 @@ Open weaknesses
    * - Unit timing
      - Under the unit budgets, ``mtc_migrate`` (+140.3 ps), ``mtc_decomp``
        (+173.2 ps), ``mtc_ctrl`` (+268.7 ps), ``mtc_comp`` (+413.6 ps) and
-       ``mtc_near_arb`` (+138.3 ps) meet 2,500 ps before placement (``make
+       ``mtc_near_arb`` (+159.9 ps) meet 2,500 ps before placement (``make
        synth MTC_UNIT=...``, the decoder's netlist timed again after its
        start port got its own split). The compressor's loop from the page
        buffer read data through the compare and the chain pick to the next
@@ -179,6 +179,16 @@ Open weaknesses
        channel is held, and fails on every seed (marked known), and
        ``top_channel_independence_keep_rule`` sends them ahead of it and
        passes.
+   * - Demotion drain
+     - A demotion waits for every write that has looked its page up, and it
+       asks again until none is left, so writes that look the page up after
+       the lock hold it back as well, although the first of them has already
+       set the abort flag. Under a steady run of overlapping writes to the
+       page the demotion keeps its lock entry and background job until
+       ``JOB_TIMEOUT`` (4,096 cycles at reset) and then ends aborted, the
+       same outcome as an early end. Ending the drain once the abort flag is
+       set would free them sooner. Found by reading the RTL, and no test
+       measures it.
    * - Dry page table
      - The sweep remembers at most 16 dry pages. Beyond that, the pages
        left out are compressed again on every turn that reaches them and

@@ -317,7 +317,10 @@ A planned reset takes these steps:
 
 We wait for the host first because a request in flight may not have looked
 its page up, and a lookup after the ``SAVE`` can start a job that the reset
-loses.
+loses. With ``ENABLE`` clear the sweep starts no demotion, so a write that
+waits for a frame at step 1 answers SLVERR after ``WRITE_WAIT_TIMEOUT``
+unless a running job or a ``RELEASE`` frees one, and step 2 can take that
+long.
 
 ``SAVE`` is refused while ``JOBS_BUSY`` is 1, or while the metadata cache may
 hold an entry that was made dirty after the start of the last ``FLUSH``. A
