@@ -188,7 +188,11 @@ Open weaknesses
        ``JOB_TIMEOUT`` (4,096 cycles at reset) and then ends aborted, the
        same outcome as an early end. Ending the drain once the abort flag is
        set would free them sooner. Found by reading the RTL, and no test
-       measures it.
+       measures it. In ``migration_write_traffic`` on seeds 1 to 24 (seeds 5
+       to 24 run by hand, outside the test list) the longest write waited
+       14,824 cycles against the test's bound of 20,000, with up to 187
+       demotions aborted, and how much of that wait the drain adds was not
+       measured.
    * - Dry page table
      - The sweep remembers at most 16 dry pages. Beyond that, the pages
        left out are compressed again on every turn that reaches them and

@@ -150,7 +150,8 @@ TOP_TEST(migration_write_traffic) {
   // cold within two turns of the hand (4,096 cycles at SWEEP_INTERVAL 8), and back-to-back demotions then
   // free a frame about every 650 cycles, so with 1,000 cycles for its own promotion a write waits about
   // 10,000 cycles at worst. A read of a FAR page can wait about as long for a lock entry while writes wait
-  // for frames. We allow 20,000 cycles, under a third of WRITE_WAIT_TIMEOUT.
+  // for frames. Seeds 1 to 24 gave up to 14,824 cycles, on small near tiers where many demotions are
+  // aborted, so the estimate is low. We allow 20,000 cycles, under a third of WRITE_WAIT_TIMEOUT.
   const uint64_t bound = bench.args.num("bound", 20000);
   bench.watchdog_cycles = 2 * bound;
 
