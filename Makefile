@@ -26,7 +26,7 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-.PHONY: all lint format test elab model coverage formal mutants synth synth-units pnr gates clean
+.PHONY: all lint format test test-small elab model coverage formal mutants synth synth-units pnr gates clean
 
 all: lint elab test
 
@@ -56,6 +56,10 @@ include $(wildcard dv/tb/*/bench.mk)
 
 test: $(addprefix bench-,$(BENCHES))
 	python3 dv/run_tests.py --build $(BUILD) dv/tests.list
+
+# The reduced-size tests alone, which make coverage leaves out
+test-small: bench-top_small
+	python3 dv/run_tests.py --build $(BUILD) --only top_small_ dv/tests.list
 
 model:
 	$(MAKE) -C model

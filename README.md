@@ -88,9 +88,15 @@ and a quarantined page, never in silently corrupted data.
 The test command, as CI runs it (`.ci/run` installs the packages first):
 
 ```
-make -j$(( $(nproc) / 2 )) JOBS=2 lint elab test formal equivalence
-make coverage JOBS=2 & make mutants; wait
+make -j$(( $(nproc) / 2 )) JOBS=2 lint elab formal equivalence
+make coverage JOBS=2 & make test-small JOBS=2; make mutants; wait
 ```
+
+CI runs the test list once, inside `make coverage`, which runs every test of
+`dv/tests.list` on the instrumented benches and fails on an unexpected
+failure as `make test` does. The reduced-size tests, which coverage leaves
+out, run on their own bench (`make test-small`). `make test` runs the same
+list on the benches built at -O2.
 
 Bench builds go through `ccache` where it is installed (CI installs it), so
 the mutant copies of the tree compile only the files that their fault
