@@ -100,7 +100,7 @@ Failing timing paths
 --------------------
 
 Setup slack at the slow corner before placement, 2,500 ps. The whole block
-meets it (``make synth``, 867,614 cells, worst +55.1 ps, no failing
+meets it (``make synth``, 870,462 cells, worst +87.4 ps, no failing
 endpoint). Run alone under the unit budgets of ``syn/constraints.sdc``,
 three units fail on the paths below (``make synth MTC_UNIT=...`` on the
 current RTL). In the whole-block run the same paths meet 2,500 ps, so they
@@ -449,11 +449,10 @@ Not run
        configuration.
    * - Gate-level simulation (``make gates``)
      - ``make gates`` passed on the whole-block netlist of the current RTL
-       (867,614 cells). The reset check passed in Icarus, failed with the
+       (870,462 cells). The reset check passed in Icarus, failed with the
        reset pin held at X as it must, and the host test passed in Verilator
-       (389 checks in 367 cycles). The planted NAND fault was run on an
-       earlier netlist and failed the host test as it must, and has not been
-       run on the current one. The unit reset checks passed on the current
+       (396 checks in 374 cycles). The planted NAND fault on a copy of that
+       netlist failed the host test as it must (6 errors in 396 checks). The unit reset checks passed on the current
        netlists of ``mtc_near_arb`` and ``mtc_host`` and on earlier netlists
        of ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc`` (``make gates
        MTC_UNIT=...``), and failed on each with the reset pin held at X, as

@@ -199,15 +199,17 @@ The whole block by `make synth`, from the current RTL:
 
 | Design | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| `mtc_top` | 867,614 | 195,833 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | +55.1 | 0 |
+| `mtc_top` | 870,462 | 196,266 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | +87.4 | 0 |
 
-It took 38 minutes on a machine shared with a CI run. The worst path runs
-from a write tracker in `mtc_host` to the address pins of the metadata way
-RAMs, and the next from the host's AR length into the flop that says whether
-the AR and AW stages share a line (+71.6 ps). A run from the RTL before the
-host stage change (design review rows R9-4 and R9-5) gave 869,902 cells and
-+47.5 ps. The early reset flop of the synchronizer stays apart from the
-chain, and the synchronizer's chain path does not fail.
+It took 67 minutes on a machine shared with a CI run and two simulations.
+The worst path runs from the allocator's refill class into the waiting flags
+of its classes, and the next from the count of the decoder's sequence queue
+into its head (+117.2 ps). The host's request to the metadata way RAM
+addresses starts at the read tracker allocation (+130.0 ps), because a write
+sends its lookup from registers, and the host's AR size into the flop that
+says whether the AR and AW stages share a line has +159.3 ps. The early reset
+flop of the synchronizer stays apart from the chain, and the synchronizer's
+chain path does not fail.
 
 The units under the budgets above (`make synth MTC_UNIT=...`):
 
@@ -230,12 +232,10 @@ more than a period between them (known issues). The `mtc_near_arb`,
 RTL that differs from it only in units they do not contain. The decoder's
 row is its netlist timed again after its start port got its own split. The
 host's near response path to the read slot flags ends in
-`mtc_host_read_data`, which has not changed since the run that gave it
--147.7 ps, so that figure moves with how the rest of the unit is mapped
-(-256.8 ps in the run before the write lookup change). The path meets in the
-whole block. Since write lookups leave from registers, the host's request to
-the metadata unit starts at the read tracker allocation (-61.5 ps, against
--91.9 ps from the write allocation before).
+`mtc_host_read_data`, which has not changed since a run that gave it
+-147.7 ps, so that figure moves with how the rest of the unit is mapped. The
+path meets in the whole block. The host's request to the metadata unit
+starts at the read tracker allocation (-61.5 ps).
 
 ### Gate-level checks
 
@@ -256,26 +256,27 @@ elaborating the netlist as 870,000 cell instances after an hour, so
 its Liberty function. A combinational cell becomes one `assign` and a flop an
 `always` block on its clock and reset pins, while the netlist's modules stay
 as they are. For example, an `AND2x2_ASAP7_75t_R` that drives a bit of the
-read beat in `mtc_host_read_data` becomes `assign r_o[100] = ( (_4025_) &
-(_4036_) );`. Verilator's DFG optimizer is switched off (`-fno-dfg`), because
+read beat in `mtc_host_read_data` becomes `assign r_o[100] = ( (_04101_) &
+(_04115_) );`. Verilator's DFG optimizer is switched off (`-fno-dfg`), because
 its time grows much faster than the netlist, and the generated C++ is
 compiled at -O0 one file at a time (`--output-groups 0`), because otherwise
 two files of about 240 MB each took 3 GB of compiler memory apiece.
 
 | Netlist | Test | Result |
 |---|---|---|
-| `mtc_top`, 867,614 cells (current RTL) | reset check in Icarus | passed, control outputs known in 24 of 24 cycles |
+| `mtc_top`, 870,462 cells (current RTL) | reset check in Icarus | passed, control outputs known in 24 of 24 cycles |
 | the same | reset check with the reset pin at X | failed as it must |
-| the same | host test in Verilator | passed, 389 checks in 367 cycles |
-| `mtc_top`, 869,902 cells (RTL before the host stage change) | the same three | passed, failed as it must, passed (389 checks) |
-| an earlier whole-block netlist, with one `AND2` of the read beat made a NAND in the rewritten netlist | host test in Verilator | failed as it must, 6 errors in 392 checks, each a read line with data bit 96 set wrong |
+| the same | host test in Verilator | passed, 396 checks in 374 cycles |
+| the same, with the `AND2` above made a NAND in the rewritten netlist | host test in Verilator | failed as it must, 6 errors in 396 checks, each a read line with data bit 96 set wrong |
+| `mtc_top`, 867,614 cells (RTL before writes looked their pages up after their W beats) | the same three as the current netlist | passed, failed as it must, passed (389 checks) |
 | `mtc_near_arb`, `mtc_host` (current RTL) | unit reset check in Icarus | passed (10 and 15 control terms), and the X-reset runs failed as they must |
 | `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` (earlier unit netlists) | unit reset check in Icarus | passed (6, 29 and 13 control terms), and the X-reset runs failed as they must |
 
-The whole `make gates` run on the current netlist took 17 minutes on a
-machine shared with a CI run. The planted fault was applied to a copy of the
-rewritten netlist outside the repository, and has not been run on the
-current netlist.
+The whole `make gates` run on the current netlist took 27 minutes on a
+machine shared with a CI run. The planted fault was applied by hand to a
+copy of the rewritten netlist outside the repository and built with the
+same Verilator options, and it is a deliberate test bug, never part of the
+product.
 
 ### Layout
 
@@ -321,7 +322,7 @@ configuration has been run (known issues).
 
 Release 1.0 has not been declared. Every feature of the requirements is in
 the RTL and runs at the top level, and no known data corruption is open.
-The whole block meets 2,500 ps before placement (+55.1 ps), and the
+The whole block meets 2,500 ps before placement (+87.4 ps), and the
 gate-level checks pass on its netlist.
 The near and far memories may wait for WVALID before they raise AWREADY, and
 no output of the block depends combinationally on an input (`make elab`).
