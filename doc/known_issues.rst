@@ -47,6 +47,18 @@ Missed targets
        cycles per fill (4,996 of the 9,142 cycles of the run). This takes
        the rate from 0.928 on consecutive warm pages
        (``top_perf_near_throughput``) down to 0.438.
+   * - CI run time
+     - A full ``.ci/run`` on a clean clone took 6,017 s (100 minutes) with
+       its processes held to 2 cores, against the half hour CI aims at.
+       Lint, elab, formal and equivalence took 1,159 s, and the coverage
+       run of the test list, the reduced-size tests and the 30 mutants side
+       by side the other 4,858 s. Each mutant builds its unit bench again,
+       and a warm ``ccache`` still recompiles the largest generated files
+       (a host bench build took 76 s on 2 cores with the cache warm,
+       against 103 s cold). Smaller generated files would let the cache
+       keep more of them, and that was not tried. On 8 cores
+       the run took 1,420 s before the test list ran only once, and it has
+       not been timed there since.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 600 cycles (``make test``, ``top_perf_far_latency``). No target
@@ -418,13 +430,6 @@ Not run
 
    * - Item
      - Reason
-   * - CI on 2 cores
-     - A full ``.ci/run`` on a clean clone of the current revision took
-       23 minutes 40 s (1,420 s) on the 8-core machine while it also ran a
-       whole-block synthesis, inside the half hour CI aims at. Lint, elab,
-       test and formal took 537 s, and coverage and mutants side by side the
-       other 883 s. It has not been timed on an idle machine or on a machine
-       with 2 cores, where ``.ci/run`` builds one bench at a time.
    * - ``make pnr``
      - The block is far past 40,000 cells, so the layout is run unit by unit
        from one config and SDC. ``mtc_near_arb`` (current RTL, 9,543 cells

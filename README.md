@@ -119,10 +119,13 @@ of the RTL and runs its test. Outside CI: `make model` (rumur), `make fuzz`
 (`SOAK_TESTS`) on `SOAK_SEEDS` seeds from `SOAK_FIRST`, each for
 `SOAK_ROUNDS` rounds of traffic.
 
-A full `.ci/run` on a clean clone took 23 minutes 40 s (1,420 s) on an
-8-core machine that was also running a whole-block synthesis, inside the
-half hour it aims at. Lint, elab, test and formal took 537 s of it. It has
-not been timed on an idle machine or on 2 cores (known issues).
+A full `.ci/run` on a clean clone, with an empty HOME and its processes held
+to 2 cores (`taskset`), took 100 minutes 17 s (6,017 s), far over the half
+hour CI aims at (known issues). Lint, elab, formal and equivalence took
+1,159 s of it, and the coverage run of the test list, the reduced-size tests
+and the mutants the other 4,858 s. The other cores of the machine were
+running the gate-level checks meanwhile. It has not been timed on more
+cores since the test list runs once.
 
 The testbench needs Verilator 5, liblz4 and zlib (Debian packages
 `liblz4-dev` and `zlib1g-dev`). The models need the Debian package `rumur`.
@@ -348,7 +351,8 @@ marked known, and `doc/known_issues.rst`). What stands in the way:
   because the hold repair hit its buffer limit under the unit budgets, the
   compressor's CTS from the earlier constraints did not finish, no other
   unit has been placed, and no reduced-configuration layout has been run.
-- CI has not been timed on 2 cores.
+- A full `.ci/run` takes 100 minutes on 2 cores, against the half hour
+  CI aims at.
 
 ## Packages
 
