@@ -108,9 +108,29 @@ synth-units:
 	  $(MAKE) synth MTC_UNIT=$$unit FLOW_WORK=/tmp/mtc-flow-$$unit || status=1; \
 	done; exit $$status
 
+# Layout. The block is far past 40,000 cells, so plain make pnr lays out every
+# unit at the reduced sizes of syn/reduced.mk, each in its own work folder,
+# LAYOUT_PARALLEL at a time, and fails if any of them misses. MTC_UNIT picks
+# one unit, at full size unless MTC_REDUCED=1.
+LAYOUT_UNITS := mtc_rst_sync mtc_near_arb mtc_ctrl mtc_alloc mtc_meta mtc_host mtc_migrate \
+  mtc_comp mtc_decomp
+LAYOUT_PARALLEL ?= 2
+LAYOUT_JOBS ?= $(shell echo $$(( $(JOBS) / $(LAYOUT_PARALLEL) > 1 ? $(JOBS) / $(LAYOUT_PARALLEL) : 1 )))
+
 # PNR_STOP=cts stops after clock tree synthesis and times the placed design
-# with placement parasitics, for units too large to route at full size
+# with placement parasitics
 PNR_STOP ?=
+ifeq ($(MTC_UNIT),mtc_top)
+pnr:
+	mkdir -p $(FLOW_WORK)
+	-$(MAKE) -k -j $(LAYOUT_PARALLEL) $(addprefix layout-,$(LAYOUT_UNITS))
+	python3 syn/report.py --layout $(addprefix $(FLOW_WORK)/,$(LAYOUT_UNITS))
+
+layout-%:
+	mkdir -p $(FLOW_WORK)/$*
+	$(MAKE) pnr MTC_UNIT=$* MTC_REDUCED=1 JOBS=$(LAYOUT_JOBS) FLOW_WORK=$(FLOW_WORK)/$* \
+	  > $(FLOW_WORK)/$*/pnr.log 2>&1
+else
 pnr:
 	mkdir -p $(FLOW_WORK)
 ifeq ($(PNR_STOP),cts)
@@ -121,6 +141,7 @@ else
 	TMPDIR=/tmp $(FLOW_MAKE)
 	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl > $(FLOW_WORK)/pnr_sta.log 2>&1
 	python3 syn/report.py --layout $(FLOW_WORK)
+endif
 endif
 
 # The netlist of make synth with the ASAP7 cell models. Icarus starts it from

@@ -70,4 +70,6 @@ export MACRO_PLACE_HALO = 2 2
 # Hold is repaired with 20 ps to spare, because the first routed arbiter came
 # out 0.8 ps short at the fast corner once the wires were extracted
 export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(MTC_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MTC_ROOT)/syn/repair.tcl
 export GDS_ALLOW_EMPTY = fake.*

@@ -110,6 +110,12 @@ if {$design == "mtc_top"} {
 
   # The reset port only reaches the synchronizer
   set_false_path -from [get_ports rst_ni]
+} elseif {$design == "mtc_rst_sync"} {
+  # The synchronizer's own layout. Its outputs reach the reset ports of the
+  # units, which take them at the reset budget, and its input is the block's
+  # reset port, asynchronous as in mtc_top.
+  budget $data_ports [expr {$clk_period - $reset_max}] $boundary_min
+  set_false_path -from [get_ports rst_ni]
 } else {
   budget $data_ports $unit_max $boundary_min
   if {[dict exists $external_ports $design]} {

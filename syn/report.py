@@ -10,9 +10,12 @@ BIT = re.compile(r"\[\d+\]")
 FLOP = re.compile(r"\$_\w+?_/")
 
 
+class Missing(Exception):
+    pass
+
+
 def fail(message):
-    print(f"report: {message}", file=sys.stderr)
-    sys.exit(1)
+    raise Missing(message)
 
 
 def design_folders(work):
@@ -97,13 +100,21 @@ def worst_end_slacks(path):
     return worst
 
 
+# The synchronizer's only asynchronous input is the block's reset port, which
+# is false-pathed as in mtc_top, so its layout has no recovery or removal check
+NO_RESET_CHECKS = {"mtc_rst_sync"}
+
+
 def read_layout(folder):
     slacks = {}
+    checks = ["hold", "recovery", "removal", "setup"]
+    if folder.parent.name in NO_RESET_CHECKS:
+        checks = ["hold", "setup"]
     for path in sorted(folder.glob("pnr_timing_*.txt")):
         corner = path.stem.split("_")[-1]
         worst = worst_end_slacks(path)
-        if sorted(worst) != ["hold", "recovery", "removal", "setup"]:
-            fail(f"no setup, hold, recovery and removal figures in {path}")
+        if sorted(worst) != checks:
+            fail(f"no {', '.join(checks)} figures in {path}")
         slacks[corner] = worst
     if sorted(slacks) != ["BC", "WC"]:
         fail(f"corner reports missing in {folder}")
@@ -195,16 +206,28 @@ def main():
     if args.layout:
         bad = False
         for work in args.work:
-            for folder in design_folders(work):
-                slacks, violations, unrouted = read_layout(folder)
-                unbudgeted = unbudgeted_ports(folder, folder.parent.name)
+            try:
+                folders = design_folders(work)
+            except Missing as error:
+                print(f"{Path(work).name}: not laid out, {error}")
+                bad = True
+                continue
+            for folder in folders:
+                try:
+                    slacks, violations, unrouted = read_layout(folder)
+                    unbudgeted = unbudgeted_ports(folder, folder.parent.name)
+                except Missing as error:
+                    print(f"{folder.parent.name}: not laid out, {error}")
+                    bad = True
+                    continue
                 if unbudgeted:
                     print(f"{folder.parent.name}: {len(unbudgeted)} port bits lack a minimum or"
                           f" maximum delay, first {unbudgeted[0]}")
                 bad |= bool(unbudgeted)
                 figures = "  ".join(
-                    f"{corner} setup {worst['setup']:.1f} hold {worst['hold']:.1f}"
-                    f" recovery {worst['recovery']:.1f} removal {worst['removal']:.1f}"
+                    f"{corner} " + " ".join(f"{check} {worst[check]:.1f}" for check in
+                                            ("setup", "hold", "recovery", "removal")
+                                            if check in worst)
                     for corner, worst in sorted(slacks.items()))
                 state = "nets left unrouted" if unrouted else "every net routed"
                 print(f"{folder.parent.name}: {figures}  DRC {violations}  {state}")
@@ -250,4 +273,8 @@ def main():
 
 
 if __name__ == "__main__":
-    main()
+    try:
+        main()
+    except Missing as error:
+        print(f"report: {error}", file=sys.stderr)
+        sys.exit(1)
