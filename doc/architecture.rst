@@ -144,7 +144,7 @@ proof and one top-level test.
    * - ``ReadSlots``
      - 64
      - power of two, 2 to 64
-     - 8
+     - 16
    * - ``WriteSlots``
      - 64
      - power of two, 2 to 64
@@ -167,7 +167,10 @@ The reduced configuration of the whole block is kept as ``Name=value``
 words in the make variable ``MTC_REDUCED_PARAMS``, in a plain make file that
 the Makefile includes and the layout configuration can include as well. The
 ``top_small`` bench is built with it and runs ``tier_round_trip`` with
-bursts of at most 8 lines.
+bursts of at most 8 lines. The reduced configuration keeps 16 read slots, so
+that each of the two read data banks holds more than 4,096 bits and is built
+from register-file macros as at full size, where 8 slots would make each
+bank about 21,500 cells of flops in the layout.
 
 Metadata requests
 -----------------

@@ -63,7 +63,7 @@ and a quarantined page, never in silently corrupted data.
 | Parameter | Default | Reduced | Legal values |
 |---|---|---|---|
 | `ReadTrackers`, `WriteTrackers` | 64, 32 | 8, 4 | powers of two from 2 to 64 |
-| `ReadSlots`, `WriteSlots` | 64, 64 | 8, 8 | powers of two from 2 to 64 |
+| `ReadSlots`, `WriteSlots` | 64, 64 | 16, 8 | powers of two from 2 to 64 |
 | `CacheEntries`, `CacheWays` | 4,096, 4 | 256, 4 | powers of two from 64 to 4,096, and 4 ways |
 | `Mshrs`, `VictimSlots` | 16, 8 | 4, 2 | 2 to 16 |
 | `LockEntries` | 4 | 4 | 2 to the job count |
