@@ -99,8 +99,23 @@ set split_ports [dict create \
 # Port delays count from the clock at a register of the design, so after
 # clock tree synthesis they carry the tree's insertion delay as the flops of
 # the neighbouring unit would. Counted from the ideal clock at the port, every
-# input of a unit run needed the whole insertion delay in hold buffers.
-set reference [lindex [all_registers -clock_pins] 0]
+# input of a unit run needed the whole insertion delay in hold buffers. We take
+# a register that drives an output port, because the flow removes dead logic
+# after it reads these constraints, and the timer crashed on a reference pin
+# whose register had been removed.
+proc reference_register {} {
+  foreach port [all_outputs] {
+    foreach path [find_timing_paths -to $port -unconstrained -path_delay max] {
+      set start [get_cells -of_objects [get_property $path startpoint]]
+      set clock_pin [get_pins -quiet [get_full_name $start]/CLK]
+      if {[llength $clock_pin] && [get_property $clock_pin is_register_clock]} {
+        return $clock_pin
+      }
+    }
+  }
+  error "no register drives an output port"
+}
+set reference [reference_register]
 
 set data_ports [delete_from_list [all_inputs] [get_ports clk_i]]
 set data_ports [concat $data_ports [all_outputs]]
