@@ -65,7 +65,10 @@ export CORE_AREA = 2 2 $(MTC_CORE_EDGE) $(MTC_CORE_EDGE)
 else
 export CORE_UTILIZATION = 40
 endif
-export MACRO_PLACE_HALO = 2 2
+# Register-file pins sit on M4 along one long edge, and with 2 um halos the
+# 4 um channels between the host's write line macros overflowed in global
+# routing, so each macro keeps 5 um clear
+export MACRO_PLACE_HALO = 5 5
 
 # Hold is repaired with 20 ps to spare, because the first routed arbiter came
 # out 0.8 ps short at the fast corner once the wires were extracted
