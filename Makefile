@@ -126,9 +126,11 @@ pnr:
 	-$(MAKE) -k -j $(LAYOUT_PARALLEL) $(addprefix layout-,$(LAYOUT_UNITS))
 	python3 syn/report.py --layout $(addprefix $(FLOW_WORK)/,$(LAYOUT_UNITS))
 
+# Each unit's flow runs as a make of its own, without the -j and -k of this
+# one, because the stock flow's rules expect its steps one at a time
 layout-%:
 	mkdir -p $(FLOW_WORK)/$*
-	$(MAKE) pnr MTC_UNIT=$* MTC_REDUCED=1 JOBS=$(LAYOUT_JOBS) FLOW_WORK=$(FLOW_WORK)/$* \
+	MAKEFLAGS= $(MAKE) pnr MTC_UNIT=$* MTC_REDUCED=1 JOBS=$(LAYOUT_JOBS) FLOW_WORK=$(FLOW_WORK)/$* \
 	  > $(FLOW_WORK)/$*/pnr.log 2>&1
 else
 pnr:
