@@ -148,7 +148,17 @@ exist for them, so an RTL change is needed before these units are laid out.
        run before the failed block runs and the dropped stale lookups.
    * - ``mtc_alloc``, ``near_rsp_i`` to the class waiting flags, -28.7 ps
      - The B ID tag of a ring write feeds the ring count adder and the
-       waiting flag of its class.
+       waiting flag of its class. At the reduced sizes the same response
+       path fails by -149.5 ps at the class ring counts, so the allocator
+       cannot be laid out at either size.
+   * - Host change tried
+     - Setting the read slot flags a cycle behind the near R beat, reading
+       them through the pending update, and moving the fresh read to the
+       last select of the request mux made ``mtc_host`` meet its budgets at
+       full size (+68.5 ps), with the host bench, its proof and 39
+       top-level tests unchanged. The whole block then failed ``make
+       synth`` by 2.1 ps from the write trackers into the metadata way RAM
+       addresses, so the change was not kept.
 
 Open weaknesses
 ---------------
@@ -407,9 +417,10 @@ Open weaknesses
        in ``top_small_tier_round_trip``. At a cache of fewer than 1,024 sets
        the host port still matches a set wake-up against page bits 9:0, so
        a lookup told to retry on a busy set waits for the backstop timer
-       instead of the wake-up. That is slower but loses nothing. The reduced
-       block elaborates for synthesis in Yosys with ``read_slang``, and has
-       not been synthesized or laid out.
+       instead of the wake-up. That is slower but loses nothing. The units
+       are synthesized and laid out at the reduced sizes one at a time
+       (README, Layout), and the reduced block has not been synthesized
+       whole.
    * - Lock table proof contract
      - The ``meta_lock`` proof assumes that stage 1 takes a lock only for a
        page its lookup found unlocked. For a fill this rests on the rule that
@@ -431,27 +442,28 @@ Not run
    * - Item
      - Reason
    * - ``make pnr``
-     - The block is far past 40,000 cells, so the layout is run unit by unit
-       from one config and SDC. ``mtc_near_arb`` (current RTL, 9,543 cells
-       after routing on a 93 um die with its pins on M4 to M7) was routed to
-       the end with every net routed and no router violation, and meets setup
-       (+57.3 ps at WC), hold (+18.5 ps at BC), recovery and removal at
-       both corners. The full-size ``mtc_ctrl`` (twice) and ``mtc_migrate``
-       stopped in CTS, because hold repair reached the flow's buffer limit
-       (RSZ-0060) with 6,163 and 12,624 endpoints still short by up to
-       55.2 ps and 57.7 ps. On a boundary between units both minimum delays
-       are 0, so the receiving unit has to cover the flop's hold time, the
-       50 ps clock uncertainty and the 20 ps repair margin on every path from
-       an input port, which is more buffering than the repair will insert in
-       a unit with thousands of input bits. Moving part of that onto the
-       driver's outputs, or counting the uncertainty once per boundary, has
-       to be decided and run. The full-size ``mtc_comp`` CTS from the
-       earlier constraints failed on hold at the write data pins of the page
-       buffer's register files (-238.9 ps after 991 hold buffers, which could
-       not be legalized around the macros, DPL-0036) and was not run again.
-       ``mtc_alloc``, ``mtc_host``, ``mtc_meta`` and ``mtc_decomp`` have not
-       been placed at full size, and no unit has been laid out at the reduced
-       configuration.
+     - ``make pnr`` lays out every unit at the reduced sizes and does not
+       pass, and it has not been run whole. Each unit was run alone with
+       the same recipe (README, Layout). ``mtc_rst_sync``, ``mtc_near_arb``
+       and the reduced ``mtc_ctrl`` are routed with no router violation and
+       meet setup, hold, recovery and removal at both corners (worst hold
+       +15.7 ps at BC in ``mtc_ctrl``, which counted its port delays from
+       the register used before the reference change). The reduced
+       ``mtc_host`` from the current RTL failed global routing with 149
+       overflows between its write line macros at 2 um halos and was not run
+       again after the halos grew to 5 um. The reduced ``mtc_meta`` meets
+       setup (+5.1 ps) and hold (+19.3 ps) after CTS, but its detailed
+       routing had taken 17.5 GB at 30% of the first pass and was stopped.
+       The full-size ``mtc_migrate`` misses after CTS by -0.1 ps of setup
+       and -22.0 ps of hold (four bits of its ``meta_req_o`` register), and
+       the full-size ``mtc_comp`` by -9.9 ps of setup and -107.6 ps of hold
+       at the page buffer's register files, whose 50 ps hold time the
+       repair could not cover on the write data. ``mtc_alloc`` fails setup
+       before placement, and ``mtc_decomp`` (198,180 cells, no size
+       parameter) has not been placed. The decoder, the compressor and
+       ``mtc_migrate`` need more router memory than this machine's 24 GB at
+       the rate measured on the other units, so they need a layout split
+       below the unit.
    * - Gate-level simulation (``make gates``)
      - ``make gates`` passed on the whole-block netlist of the current RTL
        (870,462 cells). The reset check passed in Icarus, failed with the

@@ -283,43 +283,91 @@ product.
 
 ### Layout
 
-`make pnr` runs the whole stock flow and reports setup, hold, recovery and
-removal slack of the routed design at both corners, router DRC violations,
+The block is far past 40,000 cells, so `make pnr` lays it out unit by unit
+at the reduced sizes of `syn/reduced.mk`. Each entry of `LAYOUT_UNITS` in the
+Makefile (the reset synchronizer, which is the only logic of `mtc_top`
+outside the units, and the eight units) goes through the whole stock flow
+from `syn/config.mk` and `syn/constraints.sdc` in its own work folder, two at
+a time (`LAYOUT_PARALLEL`). At the end `syn/report.py --layout` prints one
+line per unit with the setup, hold, recovery and removal slack of the routed
+design at both corners (`syn/pnr_sta.tcl`), the router DRC violations, the
 unrouted nets and any port bit of the written SDC without both a minimum and
-a maximum delay (`syn/pnr_sta.tcl`, `syn/report.py --layout`). `make pnr
-PNR_STOP=cts` stops after clock tree synthesis and reports setup and recovery
-at WC and hold and removal at BC with placement parasitics
-(`syn/cts_sta.tcl`, `syn/report.py --placed`), and `make pnr MTC_REDUCED=1`
-lays out the reduced configuration. The block is far past 40,000 cells, so
-the layout is run unit by unit from the same config and SDC (`make pnr
-MTC_UNIT=mtc_ctrl`). A unit gets a die for 40% utilization, except the two
-whose port bits need a longer edge (`mtc_near_arb` and `mtc_migrate`), which
-`syn/config.mk` gives a square die with 0.12 um of edge per port bit on one
-pin layer each way. The arbiter's pins go on M4 and M6 and on M5 and M7,
-which halves its edge. Hold is repaired with 20 ps of margin.
+a maximum delay. The target fails if any unit misses one of these or has no
+routed result. `make pnr MTC_UNIT=mtc_ctrl` lays out one unit at full size,
+`MTC_REDUCED=1` at the reduced sizes, and `PNR_STOP=cts` stops after clock
+tree synthesis and reports setup and recovery at WC and hold and removal at
+BC with placement parasitics (`syn/cts_sta.tcl`, `syn/report.py --placed`).
 
-| Unit | Cells | Die (um) | Last step | Setup (ps) | Hold (ps) | Recovery, removal (ps) | Router DRC | Every net routed |
-|---|---|---|---|---|---|---|---|---|
-| `mtc_near_arb` | 7,190 synthesized, 9,543 after routing (3,753 repair buffers) | 93 x 93 | routed to the end, 4 router threads, 15 minutes at up to 7.1 GB | WC +57.3, BC +269.2 | WC +45.0, BC +18.5 | WC +1,659.6 and +118.3, BC +1,819.2 and +31.1 | 0 | yes |
-| `mtc_ctrl`, port delays from the ideal clock | 36,868 synthesized | 40% utilization | CTS stopped: hold repair reached its buffer limit (RSZ-0060) after 8,073 buffers | not reached | -316.5 at an input flop after repair | not reached | not reached | not reached |
-| `mtc_ctrl`, port delays from a register's clock | 36,868 synthesized | 40% utilization | CTS stopped the same way, 6,163 endpoints with hold violations, 8,073 buffers | not reached | -55.2 after repair | not reached | not reached | not reached |
-| `mtc_migrate`, `PNR_STOP=cts` | 74,977 synthesized | 0.12 um of edge per port bit | CTS stopped the same way, 12,624 endpoints with hold violations, 17,386 buffers | not reached | -57.7 after repair | not reached | not reached | not reached |
-| `mtc_comp`, earlier constraints | 125,038 synthesized | 287 x 287, 64 `fakeregfile_128x64` | CTS stopped in detailed placement (DPL-0036) after hold repair | +0.1 after setup repair | -238.9 after 991 hold buffers, at the page buffer's register file write data | not reached | not reached | not reached |
+A unit gets a die for 40% utilization, except the two whose port bits need a
+longer edge (`mtc_near_arb` and `mtc_migrate`), which `syn/config.mk` gives a
+square die with 0.12 um of edge per port bit on one pin layer each way. The
+arbiter's pins go on M4 and M6 and on M5 and M7, which halves its edge. Each
+macro keeps a 5 um halo, because the register files have their pins on M4
+along one long edge, and the 4 um channels that 2 um halos left between the
+host's write line macros overflowed in global routing.
 
-The arbiter was laid out from the current constraints and from its RTL
-before its last assertion was added, and the current RTL synthesizes to the
-same netlist apart from the source attributes. The `mtc_ctrl` and
-`mtc_migrate` runs show that the unit budgets still put too much hold on the
-receiving side. With both minimum delays 0 on a boundary, every path from an
-input port to a flop must carry its flop's hold time, the 50 ps clock
-uncertainty and the flow's 20 ps repair margin alone, and a unit with many
-such inputs needs more hold buffers than the flow's repair will insert. The
-first `mtc_ctrl` attempt also counted port delays from the ideal clock, so
-each input needed the clock tree's whole insertion delay as well, which the
-register reference removed. The compressor row is from the earlier
-constraints and was not run again, because its hold failure sits inside the
-unit. No other unit has been placed, and no layout of the reduced
-configuration has been run (known issues).
+On a boundary between units both minimum delays are 0, so every path from an
+input port to a flop carries the flop's hold time, the 50 ps clock
+uncertainty and the flow's 20 ps repair margin, about 70 ps at the fast
+corner, and about 120 ps into a register file, whose hold time is 50 ps. The
+platform bars its hold buffers (`HB1xp67` to `HB4xp67`) along with every
+other cell under unit drive, and with plain buffers the repair stopped at its
+limit of 20% new instances (RSZ-0060 in `mtc_ctrl` and `mtc_migrate`).
+`syn/repair.tcl` wraps the flow's repair after clock tree synthesis and after
+global routing so that it may use `HB2xp67` to `HB4xp67` and add as many
+buffers as the design has instances. Synthesis keeps the platform's cell
+list. In the reduced `mtc_ctrl` the repair put in 2,612 `HB4xp67`. Port
+delays count from the clock pin of a register that drives an output port,
+because the flow removes dead logic after it reads the constraints, and the
+timer crashed in `mtc_meta`'s floorplan on a reference register that had
+been removed.
+
+The reduced configuration does not shrink the decoder, which has no size
+parameter (198,180 cells), or the compressor, whose hash table of 256
+entries is built from flops (190,236 cells, against 125,038 at the full 4,096
+entries in register files). The detailed router's memory grows with the die.
+On this machine (24 GB) it took 5.4 GB with 2 threads for the reduced
+`mtc_ctrl` on a core of 5,244 um2 and 16.4 GB with 3 threads for a reduced
+`mtc_host` on 25,756 um2, and it had reached 17.5 GB at 30% of its first
+pass on the reduced `mtc_meta` (35,660 um2), which was stopped there before
+the machine ran out of memory. The compressor needs a core of 81,463 um2 at
+full size, the decoder about as much, and `mtc_migrate` has a die of
+192 um by 192 um for its port bits at either size. These four were placed
+and timed after clock tree synthesis instead (`PNR_STOP=cts`), except the
+decoder, which was not placed. Plain `make pnr` has not been run whole. Its
+runs of `mtc_meta`, `mtc_migrate`, `mtc_comp` and `mtc_decomp` need more
+memory than this machine has, and `mtc_alloc` fails setup before placement
+at the reduced sizes, so it fails here.
+
+Results of the unit runs (`make pnr MTC_UNIT=...`, with `MTC_REDUCED=1` where the sizes are reduced):
+
+| Unit | Sizes | Cells synthesized | Core (um2) | Last step | Setup (ps) | Hold (ps) | Recovery, removal (ps) | Router DRC | Every net routed |
+|---|---|---|---|---|---|---|---|---|---|
+| `mtc_rst_sync` | one size | 10 | 40% utilization | routed to the end, 7 minutes on 1 core | WC +172.0, BC +325.4 | WC +95.9, BC +18.3 | none timed, its only asynchronous input is the block's reset port | 0 | yes |
+| `mtc_near_arb` | one size | 7,190 | 7,900 | routed to the end, 1 thread, 4.9 GB | WC +73.8, BC +277.0 | WC +45.3, BC +17.6 | WC +1,607.5 and +115.5, BC +1,796.6 and +27.2 | 0 | yes |
+| `mtc_ctrl` | reduced | 15,825 | 5,244 | routed to the end, 2 threads, 70 minutes, 5.4 GB | WC +50.9, BC +414.7 | WC +66.7, BC +15.7 | WC +1,083.2 and +173.4, BC +1,524.7 and +49.1 | 0 | yes |
+| `mtc_host` | reduced | 36,073 | 25,678 | global routing failed with 149 overflows (GRT-0116) in the channels between the write line macros, with 2 um halos | not reached | not reached | not reached | not reached | not reached |
+| `mtc_host`, RTL with a host change that was not kept (below) | reduced | 36,176 | 25,756 | routed to the end with 5 um halos, 3 threads, detailed routing 105 minutes at up to 16.4 GB | WC +16.4, BC +431.9 | WC +70.4, BC +9.5 | WC +974.4 and +151.7, BC +1,446.3 and +55.6 | 0 | yes |
+| `mtc_meta` | reduced | 62,340 | 35,660 | detailed routing stopped at 17.5 GB, 30% into its first pass | after CTS, WC +5.1 | after CTS, BC +19.3 | after CTS, WC +1,012.9, BC +26.7 | not reached | not reached |
+| `mtc_alloc` | reduced | 51,761 | not placed | synthesis, -149.5 ps from `near_rsp_i` to the class ring counts | -149.5 before placement | not reached | not reached | not reached | not reached |
+| `mtc_migrate`, `PNR_STOP=cts` | full (the reduced sizes are the same) | 74,977 | 35,263 | CTS, 3,631 hold buffers | after CTS, WC -0.1 at the sweep's dry page register | after CTS, BC -22.0 at four bits of the `meta_req_o` register | after CTS, WC +957.3, BC +23.2 | not reached | not reached |
+| `mtc_comp`, `PNR_STOP=cts` | full | 125,038 | 81,463 | CTS, hold repair stalled at the page buffer's register file write data | after CTS, WC -9.9 at the page buffer's read enable and address | after CTS, BC -107.6 at the page buffer's write data | after CTS, WC +1,138.4, BC +54.5 | not reached | not reached |
+| `mtc_decomp` | one size | 198,180 (earlier run) | not placed | none | not reached | not reached | not reached | not reached | not reached |
+
+Every row is from the current RTL unless it says otherwise, and from the
+current constraints and settings, with these exceptions. `mtc_ctrl` and the
+first `mtc_rst_sync` run counted port delays from the first register of the
+design, before the reference moved to a register that drives an output (the
+synchronizer was run again and gave the figures above). `mtc_meta` and
+`mtc_comp` ran with 2 um macro halos, and nothing was run again after the
+halos grew to 5 um, apart from the second `mtc_host` run. The host change of
+that run moved the setting of the read slot flags a cycle behind the near R
+beat and reordered the request mux to the metadata unit. It made `mtc_host`
+meet its unit budgets at full size (+68.5 ps against -297.5 ps) and passed
+the host bench, its proof and 39 top-level tests, but the whole block then
+failed `make synth` by 2.1 ps from the write trackers into the metadata way
+RAM addresses, so it was not kept. No layout of the host from the current
+RTL has got past global routing.
 
 ## Release status
 
@@ -343,14 +391,16 @@ marked known, and `doc/known_issues.rst`). What stands in the way:
   lines per cycle, against 0.9 (`top_perf_near_random`). Both tests are
   marked known.
 - Under the unit budgets, `mtc_host`, `mtc_meta` and `mtc_alloc` fail
-  setup before placement on paths that meet in the whole block, and need
-  an RTL change before they are laid out.
-- `mtc_near_arb` is routed with the current RTL and constraints and meets
-  setup, hold, recovery and removal at both corners with no router
-  violation. The full-size `mtc_ctrl` and `mtc_migrate` stopped in CTS
-  because the hold repair hit its buffer limit under the unit budgets, the
-  compressor's CTS from the earlier constraints did not finish, no other
-  unit has been placed, and no reduced-configuration layout has been run.
+  setup before placement at full size on paths that meet in the whole
+  block, and `mtc_alloc` fails at the reduced sizes too (-149.5 ps).
+- `make pnr` does not pass. `mtc_rst_sync`, `mtc_near_arb` and the reduced
+  `mtc_ctrl` are routed and meet setup, hold, recovery and removal at both
+  corners with no router violation. The reduced `mtc_host` from the current
+  RTL failed global routing with the old macro halos and has not been run
+  again, the reduced `mtc_meta` needs more memory to route than this
+  machine has, the full-size `mtc_migrate` and `mtc_comp` miss setup and
+  hold after CTS, and `mtc_alloc` and `mtc_decomp` have not been placed
+  (Layout above).
 - A full `.ci/run` takes 100 minutes on 2 cores, against the half hour
   CI aims at.
 
