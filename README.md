@@ -204,7 +204,9 @@ The whole block by `make synth`, from the current RTL:
 |---|---|---|---|---|---|
 | `mtc_top` | 870,462 | 196,266 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | +87.4 | 0 |
 
-It took 67 minutes on a machine shared with a CI run and two simulations.
+It took 67 minutes on a machine shared with a CI run and two simulations. It ran before the port delays moved to a register that drives an output.
+Before placement the clock is ideal at every register, so the reference
+changes none of its figures.
 The worst path runs from the allocator's refill class into the waiting flags
 of its classes, and the next from the count of the decoder's sequence queue
 into its head (+117.2 ps). The host's request to the metadata way RAM
