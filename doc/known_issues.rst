@@ -57,8 +57,9 @@ Missed targets
        (a host bench build took 76 s on 2 cores with the cache warm,
        against 103 s cold). Smaller generated files would let the cache
        keep more of them, and that was not tried. On 8 cores
-       the run took 1,420 s before the test list ran only once, and it has
-       not been timed there since.
+       the run took 1,420 s before the test list ran only once, and
+       1,769 s on a clean clone of the current tree with nothing else
+       running.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 600 cycles (``make test``, ``top_perf_far_latency``). No target

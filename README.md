@@ -124,8 +124,8 @@ to 2 cores (`taskset`), took 100 minutes 17 s (6,017 s), far over the half
 hour CI aims at (known issues). Lint, elab, formal and equivalence took
 1,159 s of it, and the coverage run of the test list, the reduced-size tests
 and the mutants the other 4,858 s. The other cores of the machine were
-running the gate-level checks meanwhile. It has not been timed on more
-cores since the test list runs once.
+running the gate-level checks meanwhile. On 8 cores with nothing else
+running it took 1,769 s (29.5 minutes).
 
 The testbench needs Verilator 5, liblz4 and zlib (Debian packages
 `liblz4-dev` and `zlib1g-dev`). The models need the Debian package `rumur`.
