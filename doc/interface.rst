@@ -259,9 +259,9 @@ stays NEAR with its frame. A write that looks the page up after the commit is
 handled as a write to the page in its new state.
 
 A host write is looked up only once all its W beats have been taken. Until
-then it takes no lock and does not wait for a frame. A demotion waits until
-no write that has looked its page up still waits for its last near B. The
-demotion asks the host port again until the answer is empty, so a write
+then it takes no lock and neither holds nor asks for a frame. A demotion
+waits until no write that has looked its page up still waits for its last
+near B. The demotion asks the host port again until the answer is empty, so a write
 that looks the page up after the lock also holds it back, although that
 write has already decided the abort.
 A steady run of such writes keeps the demotion waiting until its
@@ -273,6 +273,14 @@ at least two lock entries are free. Otherwise it is answered Retry for no free
 lock entry and looks the page up again at the next unlock (or after
 ``RETRY_BACKSTOP``), so the last entry is left to the write and to a demotion
 that can free a frame for it.
+
+A write that waits for a frame answers SLVERR once its wait passes
+``WRITE_WAIT_TIMEOUT``. Its wait counts every cycle from its AW on in which
+some write, itself included, waits for a frame. A write queued behind a
+waiting one (for line slots, for an older write to a common line or for a
+write tracker) waits for the same frames, so with no frame freed every write
+of such a queue answers about one ``WRITE_WAIT_TIMEOUT`` after its AW, and
+not one timeout after the write ahead of it.
 
 .. list-table:: Jobs
    :header-rows: 1

@@ -212,7 +212,7 @@ Register map
      - RW
      - 0x0001_0000
      - bits 31:0, cycles a host write may wait for a frame before it answers
-       SLVERR
+       SLVERR, counted as the Interface section (Jobs and locks) gives
    * - 0x114
      - ``JOB_TIMEOUT``
      - RW
@@ -319,8 +319,9 @@ We wait for the host first because a request in flight may not have looked
 its page up, and a lookup after the ``SAVE`` can start a job that the reset
 loses. With ``ENABLE`` clear the sweep starts no demotion, so a write that
 waits for a frame at step 1 answers SLVERR after ``WRITE_WAIT_TIMEOUT``
-unless a running job or a ``RELEASE`` frees one, and step 2 can take that
-long.
+unless a running job or a ``RELEASE`` frees one. The writes queued behind it
+count their waits alongside its own (Interface, Jobs and locks), so step 2
+can take about one ``WRITE_WAIT_TIMEOUT`` however many writes wait.
 
 ``SAVE`` is refused while ``JOBS_BUSY`` is 1, or while the metadata cache may
 hold an entry that was made dirty after the start of the last ``FLUSH``. A

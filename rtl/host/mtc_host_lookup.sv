@@ -2,6 +2,8 @@
 // Wake-ups are recorded from the cycle the request is issued, so one that
 // passes while the retry answer is still in the metadata pipeline is not
 // lost. A waiter that sees no wake-up re-issues after two backstop ticks.
+// A write that waits for a frame gives up once its frame wait, counted by
+// the write trackers, has passed WRITE_WAIT_TIMEOUT.
 // The demand job of a read and the failed promotion of a write are known
 // from their wake-up alone, so we keep those two until the next answer, and
 // the metadata unit drops a lookup of ours that it meets after them.
@@ -12,7 +14,7 @@ module mtc_host_lookup
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
-    input  logic          [        31:0] timeout_i,
+    input  logic                         expired_i,
     input  logic                         start_i,
     input  logic                         issue_i,
     input  logic                         rsp_valid_i,
@@ -29,6 +31,7 @@ module mtc_host_lookup
     output logic                         job_o,
     output logic                         fail_o,
     output logic                         timeout_o,
+    output logic                         no_frame_o,
     output logic                         stale_o
 );
   `include "mtc_assert.svh"
@@ -47,26 +50,20 @@ module mtc_host_lookup
     logic [7:0] reason;
   } wake_seen_t;
 
-  lookup_state_e        state_q;
-  lookup_state_e        state_d;
-  retry_reason_e        reason_q;
-  retry_reason_e        reason_d;
-  wake_seen_t           seen_q;
-  wake_seen_t           seen_d;
-  wake_seen_t           wake_now;
-  logic          [ 1:0] ticks_q;
-  logic          [ 1:0] ticks_d;
-  logic                 no_frame_q;
-  logic                 no_frame_d;
-  logic          [31:0] no_frame_cycles_q;
-  logic          [31:0] no_frame_cycles_d;
-  logic                 no_frame_expired_q;
-  logic                 no_frame_expired_d;
-  logic                 any_wake;
-  logic                 answer_woken;
-  logic                 answer_failed;
-  logic                 wait_woken;
-  logic                 job_heard;
+  lookup_state_e       state_q;
+  lookup_state_e       state_d;
+  retry_reason_e       reason_q;
+  retry_reason_e       reason_d;
+  wake_seen_t          seen_q;
+  wake_seen_t          seen_d;
+  wake_seen_t          wake_now;
+  logic          [1:0] ticks_q;
+  logic          [1:0] ticks_d;
+  logic                any_wake;
+  logic                answer_woken;
+  logic                answer_failed;
+  logic                wait_woken;
+  logic                job_heard;
 
   // Wake-ups that concern this tracker now
   assign any_wake = wake_i.fill_valid || wake_i.mshr_free || wake_i.set_valid ||
@@ -131,31 +128,19 @@ module mtc_host_lookup
       // The fill started a demand job for this read, which forwards its lines
       job_o     = !IsWrite && wake_now.job_mine;
       fail_o    = IsWrite && reason_q == RetryLocked && wake_now.write_failed;
-      timeout_o = IsWrite && reason_q == RetryNoFrame && no_frame_expired_q;
+      timeout_o = IsWrite && reason_q == RetryNoFrame && expired_i;
     end
   end
 
-  // The wait timeout compare is registered, so a write gives up one cycle
-  // after its count passes the limit
-  assign no_frame_expired_d = no_frame_q && state_q != LookupIdle && no_frame_cycles_q >= timeout_i;
-
   always_comb begin
-    state_d           = state_q;
-    reason_d          = reason_q;
-    seen_d            = seen_q | wake_now;
-    ticks_d           = ticks_q;
-    no_frame_d        = no_frame_q;
-    no_frame_cycles_d = no_frame_cycles_q;
-
-    if (no_frame_q && no_frame_cycles_q != '1) begin
-      no_frame_cycles_d = no_frame_cycles_q + 32'd1;
-    end
+    state_d  = state_q;
+    reason_d = reason_q;
+    seen_d   = seen_q | wake_now;
+    ticks_d  = ticks_q;
 
     unique case (state_q)
       LookupIdle: begin
-        seen_d            = '0;
-        no_frame_d        = 1'b0;
-        no_frame_cycles_d = '0;
+        seen_d = '0;
         if (start_i) state_d = LookupPending;
       end
 
@@ -166,7 +151,6 @@ module mtc_host_lookup
           if (status_i == MetaStatRetry) begin
             reason_d = reason_i;
             ticks_d  = '0;
-            if (IsWrite && reason_i == RetryNoFrame) no_frame_d = 1'b1;
             if (job_o || fail_o) state_d = LookupIdle;
             else if (answer_woken) state_d = LookupPending;
             else state_d = LookupWaiting;
@@ -200,26 +184,21 @@ module mtc_host_lookup
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q            <= LookupIdle;
-      reason_q           <= RetryMiss;
-      seen_q             <= '0;
-      ticks_q            <= '0;
-      no_frame_q         <= 1'b0;
-      no_frame_cycles_q  <= '0;
-      no_frame_expired_q <= 1'b0;
+      state_q  <= LookupIdle;
+      reason_q <= RetryMiss;
+      seen_q   <= '0;
+      ticks_q  <= '0;
     end else begin
-      state_q            <= state_d;
-      reason_q           <= reason_d;
-      seen_q             <= seen_d;
-      ticks_q            <= ticks_d;
-      no_frame_q         <= no_frame_d;
-      no_frame_cycles_q  <= no_frame_cycles_d;
-      no_frame_expired_q <= no_frame_expired_d;
+      state_q  <= state_d;
+      reason_q <= reason_d;
+      seen_q   <= seen_d;
+      ticks_q  <= ticks_d;
     end
   end
 
   assign pending_o   = (state_q == LookupPending);
   assign busy_o      = (state_q != LookupIdle);
+  assign no_frame_o  = IsWrite && state_q == LookupWaiting && reason_q == RetryNoFrame;
   assign job_heard_o = !IsWrite && seen_q.job_mine && state_q != LookupIdle;
 
   `MTC_ASSERT(IssueOnlyPending,

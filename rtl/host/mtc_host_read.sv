@@ -323,7 +323,7 @@ module mtc_host_read
     ) u_lookup (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .timeout_i  (cfg_i.write_wait_timeout),
+        .expired_i  (1'b0),
         .start_i    (lookup_start[i]),
         .issue_i    (issue_i && issue_tag_i == ReadTagW'(i)),
         .rsp_valid_i(meta_rsp_i.valid && meta_rsp_i.tag[ReadTagW-1:0] == ReadTagW'(i)),
@@ -340,6 +340,7 @@ module mtc_host_read
         .job_o      (lookup_job[i]),
         .fail_o     (lookup_fail[i]),
         .timeout_o  (lookup_timeout[i]),
+        .no_frame_o (),
         .stale_o    (stale_o[i])
     );
   end

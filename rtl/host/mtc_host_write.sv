@@ -342,6 +342,10 @@ module mtc_host_write
       })
   );
 
+  // Frame waits of the trackers, counted below
+  logic [WriteTrackers-1:0] wait_expired;
+  logic [WriteTrackers-1:0] frame_waiting;
+
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_lookup
     logic [PageW-1:0] lookup_page;
 
@@ -352,7 +356,7 @@ module mtc_host_write
     ) u_lookup (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .timeout_i  (cfg_i.write_wait_timeout),
+        .expired_i  (wait_expired[i]),
         .start_i    (lookup_start[i]),
         .issue_i    (issue_i && issue_tag_i == WriteTagW'(i)),
         .rsp_valid_i(meta_rsp_i.valid && meta_rsp_i.tag[WriteTagW-1:0] == WriteTagW'(i)),
@@ -369,6 +373,7 @@ module mtc_host_write
         .job_o      (lookup_job[i]),
         .fail_o     (lookup_fail[i]),
         .timeout_o  (lookup_timeout[i]),
+        .no_frame_o (frame_waiting[i]),
         .stale_o    (stale_o[i])
     );
   end
@@ -761,6 +766,56 @@ module mtc_host_write
 
   assign frame_wait_o = frame_wait_any_q;
 
+  // Frame wait counts. A write queued behind one that waits for a frame
+  // (for line slots, an older overlapping write or a tracker) waits for the
+  // same frames, so from its AW on it counts every cycle in which any write
+  // waits, not only its own wait. The AW stage counts for the write it
+  // holds. Queued writes can pass the limit together, so only the lowest
+  // waiting one gives up in a cycle, which leaves room for each capacity
+  // report in its queue.
+  logic [             31:0]       stage_wait_cycles_q;
+  logic [WriteTrackers-1:0][31:0] wait_cycles_q;
+  logic [WriteTrackers-1:0][31:0] wait_cycles_d;
+  logic [WriteTrackers-1:0]       over_limit_q;
+  logic [WriteTrackers-1:0]       give_up;
+
+  function automatic logic [31:0] count_up(input logic [31:0] count);
+    return (count == '1) ? count : count + 32'd1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stage_wait_cycles_q <= '0;
+    else if (aw_taken) stage_wait_cycles_q <= '0;
+    else if (frame_wait_any_q) stage_wait_cycles_q <= count_up(stage_wait_cycles_q);
+  end
+
+  for (genvar i = 0; i < WriteTrackers; i++) begin : g_wait
+    always_comb begin
+      wait_cycles_d[i] = wait_cycles_q[i];
+      if (alloc && alloc_tag == WriteTagW'(i)) begin
+        wait_cycles_d[i] = stage_wait_cycles_q;
+        if (frame_wait_any_q) wait_cycles_d[i] = count_up(stage_wait_cycles_q);
+      end else if (!tracker_idle[i] && frame_wait_any_q) begin
+        wait_cycles_d[i] = count_up(wait_cycles_q[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_cycles_q <= '0;
+      over_limit_q  <= '0;
+    end else begin
+      wait_cycles_q <= wait_cycles_d;
+      for (int i = 0; i < WriteTrackers; i++) begin
+        over_limit_q[i] <= wait_cycles_q[i] >= cfg_i.write_wait_timeout;
+      end
+    end
+  end
+
+  assign give_up      = over_limit_q & frame_waiting;
+  assign wait_expired = give_up & (~give_up + 1'b1);
+
   // Checks
   logic [$clog2(WriteTrackers+1)-1:0] busy_count;
 
@@ -788,6 +843,7 @@ module mtc_host_write
   `MTC_ASSERT(SlotsAfterAlloc, slot_alloc |-> entry_q[head_tag].state != WrFree, clk_i, rst_ni)
   `MTC_ASSERT(LookupAfterData, (looking & ~merged) == '0, clk_i, rst_ni)
   `MTC_ASSERT(FreshStarts, new_lookup_o |-> lookup_start[new_tag_o], clk_i, rst_ni)
+  `MTC_ASSERT(OneTimeoutPerCycle, $onehot0(lookup_timeout), clk_i, rst_ni)
   `MTC_ASSERT(NoFrameWhileLooking, no_frame_answer |-> looking[meta_rsp_i.tag[WriteTagW-1:0]],
               clk_i, rst_ni)
   `MTC_ASSERT(StagedPredWaits, stage_pred_q |-> entry_q[stage_pred_tag_q].state != WrFree, clk_i,
