@@ -482,6 +482,8 @@ models.
      - the first demand job after the sweep starts is the first write's promotion, which answers OKAY within a quarter of ``WRITE_WAIT_TIMEOUT`` of the sweep start. The demotion of the NEAR page is neither aborted nor held while the beat is held back, and the late write then answers OKAY and reads back
    * - every frame in use, a write waiting for a frame, and a later write of the same ID to a NEAR page that has its near B while its host B waits behind the first, then ``RELEASE`` of that page
      - the released frame goes to the waiting write within 4,000 cycles, and both B responses come back in order with OKAY
+   * - 16 frames all NEAR, no demotion, ``WRITE_WAIT_TIMEOUT`` 4,000, and a one-line write to a ZERO page answered with no free frame. Behind it a 64-line write and another one that wait for its line slot, or two writes to its own line, or 32 more one-line writes to ZERO pages, of which the last waits in the AW stage for a tracker. ``ENABLE`` is cleared 600 cycles after the first write
+     - every write answers SLVERR within 4,500 cycles of its AW and of the cleared ``ENABLE``, plus one cycle for each W beat of the writes ahead of it, ``CAPACITY`` counts every write, ``JOBS_BUSY`` clears and the flushed table is unchanged
    * - random writes of 1 to 64 lines and reads of 1 to 64 lines over NEAR, FAR and ZERO pages with a near tier of 24 to 47 frames, every frame in use and migration running, four seeds
      - every transaction answers OKAY within 20,000 cycles of its address handshake, ``CAPACITY`` stays 0, the log stays empty, and every page reads back
 
