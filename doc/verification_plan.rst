@@ -484,6 +484,10 @@ models.
      - the released frame goes to the waiting write within 4,000 cycles, and both B responses come back in order with OKAY
    * - 16 frames all NEAR, no demotion, ``WRITE_WAIT_TIMEOUT`` 4,000, and a one-line write to a ZERO page answered with no free frame. Behind it a 64-line write and another one that wait for its line slot, or two writes to its own line, or 32 more one-line writes to ZERO pages, of which the last waits in the AW stage for a tracker. ``ENABLE`` is cleared 600 cycles after the first write
      - every write answers SLVERR within 4,500 cycles of its AW and of the cleared ``ENABLE``, plus one cycle for each W beat of the writes ahead of it, ``CAPACITY`` counts every write, ``JOBS_BUSY`` clears and the flushed table is unchanged
+   * - the first of those cases on the bench at the reduced sizes, where the two writes behind the one-line write are 8 lines each, so that neither fits beside it in the 8 write slots
+     - as for the full sizes
+   * - random reads and writes of 1 to 8 lines on the bench at the reduced sizes, over NEAR, FAR and ZERO pages with 16 to 32 frames all in use, the sweep demoting and promoting, ``WRITE_WAIT_TIMEOUT`` 4,000 and ``JOB_TIMEOUT`` 2,000. ``ENABLE`` is cleared 20,000 to 60,000 cycles into the traffic, and ``FLUSH``, ``SAVE``, reset and ``RESTORE`` follow, four seeds
+     - every request accepted before ``ENABLE`` was cleared answers, and ``JOBS_BUSY`` reads 0, within one ``WRITE_WAIT_TIMEOUT`` and one ``JOB_TIMEOUT``, plus a cycle for each W or R beat still to move and 1,000 cycles. Every response matches the model, where a request in flight may also answer SLVERR or poison and a later one must. The ``SAVE`` is accepted with no frame or slot lost, and every page reads back after the restore
    * - random writes of 1 to 64 lines and reads of 1 to 64 lines over NEAR, FAR and ZERO pages with a near tier of 24 to 47 frames, every frame in use and migration running, four seeds
      - every transaction answers OKAY within 20,000 cycles of its address handshake, ``CAPACITY`` stays 0, the log stays empty, and every page reads back
 

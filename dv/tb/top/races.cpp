@@ -371,3 +371,22 @@ uint64_t PortMonitor::background_bytes(uint64_t from, uint64_t to) const {
     if (burst.background() && burst.cycle >= from && burst.cycle < to) total += burst.bytes;
   return total;
 }
+
+void wait_jobs_idle(Bench& bench, uint64_t limit) {
+  bench.run_until([&] { return !(bench.apb_read(MTC_STATUS) & MTC_STATUS_JOBS_BUSY); }, limit,
+                  "STATUS.JOBS_BUSY to clear");
+}
+
+uint32_t check_saved_allocator(Bench& bench, const char* name) {
+  TableView table = read_table(bench);
+  RingReport report = audit_allocator(bench, table);
+  for (unsigned c = 0; c < 8; c++)
+    TB_CHECK(report.lost[c] == 0, "%s: %u slots of class %u are neither owned nor free", name, report.lost[c], c);
+  uint32_t free_frames = bench.apb_read(MTC_FREE_FRAMES);
+  uint64_t held = table.slot_owner[0].size();
+  TB_CHECK(free_frames == bench.model.layout.frame_count - held, "%s: FREE_FRAMES %u with %llu of %llu frames held",
+           name, free_frames, (unsigned long long)held, (unsigned long long)bench.model.layout.frame_count);
+  tb_note("%s: saved with %u NEAR and %u FAR pages, FREE_FRAMES %u", name, table.states[kNear], table.states[kFar],
+          free_frames);
+  return free_frames;
+}

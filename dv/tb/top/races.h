@@ -132,3 +132,10 @@ struct PortMonitor {
   void sample(Bench& bench);
   uint64_t background_bytes(uint64_t from, uint64_t to = ~0ULL) const;
 };
+
+// Polls STATUS until JOBS_BUSY reads 0
+void wait_jobs_idle(Bench& bench, uint64_t limit);
+
+// After an accepted SAVE every frame and far slot is held by a page of the flushed table or sits in its ring, and
+// FREE_FRAMES counts exactly the frames no page holds. Returns FREE_FRAMES.
+uint32_t check_saved_allocator(Bench& bench, const char* name);

@@ -100,10 +100,12 @@ void finish_queue(Bench& bench, QueueRun& run, uint64_t start, uint64_t step1_at
 
 }  // namespace
 
-// A (one line of page 200) waits for a frame and keeps one of the 64 line slots, so the W beats of B (all of
-// page 201) and C (all of page 202) wait for A to answer before they can start
+// A (one line of page 200) waits for a frame and keeps one of the write slots, so the W beats of B and C, each
+// as many lines of pages 201 and 202 as there are write slots, wait for A to answer before they can start. Set
+// +max_lines to the slot count of a reduced build (8 at the reduced sizes).
 TOP_TEST(write_frame_wait_queue_slots) {
   const char* name = "write_frame_wait_queue_slots";
+  const unsigned slots = unsigned(bench.args.num("max_lines", kLinesPerPage));
   start_queue(bench);
   QueueRun run;
   uint64_t start = bench.cycle;
@@ -111,9 +113,9 @@ TOP_TEST(write_frame_wait_queue_slots) {
   bench.run(300);
   TB_CHECK(run.writes[0].txn->accepted && run.writes[0].txn->beats_sent == 1,
            "%s: A not accepted with its W beat after 300 cycles", name);
-  issue(bench, run, "B", 0x22, 201, 0, 64);
+  issue(bench, run, "B", 0x22, 201, 0, slots);
   bench.run(100);
-  issue(bench, run, "C", 0x23, 202, 0, 64);
+  issue(bench, run, "C", 0x23, 202, 0, slots);
   finish_queue(bench, run, start, 600, name);
 }
 
