@@ -774,6 +774,7 @@ module mtc_host_write
   // waiting one gives up in a cycle, which leaves room for each capacity
   // report in its queue.
   logic [             31:0]       stage_wait_cycles_q;
+  logic [             31:0]       stage_wait_cycles_next;
   logic [WriteTrackers-1:0][31:0] wait_cycles_q;
   logic [WriteTrackers-1:0][31:0] wait_cycles_d;
   logic [WriteTrackers-1:0]       over_limit_q;
@@ -786,16 +787,23 @@ module mtc_host_write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) stage_wait_cycles_q <= '0;
     else if (aw_taken) stage_wait_cycles_q <= '0;
-    else if (frame_wait_any_q) stage_wait_cycles_q <= count_up(stage_wait_cycles_q);
+    else stage_wait_cycles_q <= stage_wait_cycles_next;
   end
 
+  always_comb begin
+    stage_wait_cycles_next = stage_wait_cycles_q;
+    if (frame_wait_any_q) stage_wait_cycles_next = count_up(stage_wait_cycles_q);
+  end
+
+  // A free tracker follows the stage count, so it holds the count of the
+  // write it takes without a load on the allocation. The allocation already
+  // sits on the path from the read stage into the metadata RAM addresses.
   for (genvar i = 0; i < WriteTrackers; i++) begin : g_wait
     always_comb begin
       wait_cycles_d[i] = wait_cycles_q[i];
-      if (alloc && alloc_tag == WriteTagW'(i)) begin
-        wait_cycles_d[i] = stage_wait_cycles_q;
-        if (frame_wait_any_q) wait_cycles_d[i] = count_up(stage_wait_cycles_q);
-      end else if (!tracker_idle[i] && frame_wait_any_q) begin
+      if (tracker_idle[i]) begin
+        wait_cycles_d[i] = stage_wait_cycles_next;
+      end else if (frame_wait_any_q) begin
         wait_cycles_d[i] = count_up(wait_cycles_q[i]);
       end
     end
