@@ -238,6 +238,17 @@ the next cycle. A replay thus costs one cycle more than a fresh lookup, and
 it goes ahead of any fresh lookup in the cycle it is shown. A fresh lookup
 that loses to a replay goes pending and is replayed in turn.
 
+We count the frame wait of a write in the host port and not in its lookup,
+because the time a write spends queued behind a waiting one counts too
+(Interface specification, Jobs and locks). The AW stage and every write
+tracker keep a saturating 32-bit count, which steps in every cycle in which
+some write waits for a frame (the ``frame_wait`` flag). The stage clears
+its count when it takes an AW and hands it on to the tracker that the write
+allocates. The compare with ``WRITE_WAIT_TIMEOUT`` is registered. Only the
+lowest-numbered tracker that is past the limit and waits after an answer of
+no free frame gives up in a cycle, because the host port can send only one
+``ErrCapacity`` report a cycle into its queue.
+
 A new AR or AW is compared with the other trackers in two steps. The
 handshake cycle compares pages only, because the line range depends on the
 burst size, which arrives late on the port. The staged request then compares

@@ -165,11 +165,11 @@ the far tier answers SLVERR for the stream, the near tier answers SLVERR for
 the line, or the job serving the read times out. A poisoned beat never carries
 data. A read whose lines are partly poisoned returns the good lines with OKAY
 and the poisoned ones with SLVERR. A write answers SLVERR when any of its lines
-could not be written (near SLVERR on the write, quarantined page, a write that
-waited longer than ``WRITE_WAIT_TIMEOUT`` cycles for a free frame, or a failed
-zero fill or write promotion). A request accepted while ``CTRL.ENABLE`` is set
-and still in flight when it is cleared may complete or answer SLVERR, and a
-write answered SLVERR then may have written any of its lines.
+could not be written (near SLVERR on the write, quarantined page, a frame
+wait that passed ``WRITE_WAIT_TIMEOUT`` as Jobs and locks gives, or a failed
+zero fill or write promotion). A request accepted while ``CTRL.ENABLE`` is
+set and still in flight when it is cleared may complete or answer SLVERR, and
+a write answered SLVERR then may have written any of its lines.
 
 Ordering
 ~~~~~~~~
@@ -275,12 +275,16 @@ lock entry and looks the page up again at the next unlock (or after
 that can free a frame for it.
 
 A write that waits for a frame answers SLVERR once its wait passes
-``WRITE_WAIT_TIMEOUT``. Its wait counts every cycle from its AW on in which
-some write, itself included, waits for a frame. A write queued behind a
-waiting one (for line slots, for an older write to a common line or for a
-write tracker) waits for the same frames, so with no frame freed every write
-of such a queue answers about one ``WRITE_WAIT_TIMEOUT`` after its AW, and
-not one timeout after the write ahead of it.
+``WRITE_WAIT_TIMEOUT``. The wait of a write counts every cycle from its AW on
+in which any write, itself included, waits for a frame. A write queued behind
+a waiting one (for line slots, for an older write to a common line or for a
+write tracker) waits for the same frames, which is why its time in the queue
+counts as well. With no frame freed, every write of such a queue answers
+about one ``WRITE_WAIT_TIMEOUT`` after its AW. Note that the count runs
+whatever holds the write back, its own W beats included, so a write whose
+count has already passed the limit answers SLVERR at its first answer of no
+free frame. At most one write gives up in a cycle (the one on the
+lowest-numbered write tracker), and the others follow in the next cycles.
 
 .. list-table:: Jobs
    :header-rows: 1
@@ -717,8 +721,8 @@ page, code and syndrome, with a count of entries lost while it was full.
      - none
    * - 20
      - CAPACITY
-     - a write waited longer than ``WRITE_WAIT_TIMEOUT`` for a frame (logged
-       with the page of the write)
+     - the frame wait of a write passed ``WRITE_WAIT_TIMEOUT`` (logged with
+       the page of the write)
      - none, the write answers SLVERR
    * - 21
      - RETIRED

@@ -339,9 +339,8 @@ Open weaknesses
        lock entries instead of four (about 380 cycles a read against 330 in
        ``top_full_near_write_far``), and a read held back waits for a job to
        end. The specification sets no bound on that wait and no test
-       measures its worst case. Back-to-back waiting writes can keep the
-       flag up for longer than one ``WRITE_WAIT_TIMEOUT``. The write itself
-       waits about one sweep turn (about 11,000 cycles there), and a
+       measures its worst case. The waiting write itself waits about one
+       sweep turn (about 11,000 cycles there), and a
        demotion whose far class is full frees no frame, so the write can
        still time out then. No test reaches that case.
    * - Decoder budget in the design review

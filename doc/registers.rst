@@ -211,8 +211,8 @@ Register map
      - ``WRITE_WAIT_TIMEOUT``
      - RW
      - 0x0001_0000
-     - bits 31:0, cycles a host write may wait for a frame before it answers
-       SLVERR, counted as the Interface section (Jobs and locks) gives
+     - bits 31:0, frame wait in cycles after which a host write answers
+       SLVERR (Interface specification, Jobs and locks)
    * - 0x114
      - ``JOB_TIMEOUT``
      - RW
@@ -317,11 +317,11 @@ A planned reset takes these steps:
 
 We wait for the host first because a request in flight may not have looked
 its page up, and a lookup after the ``SAVE`` can start a job that the reset
-loses. With ``ENABLE`` clear the sweep starts no demotion, so a write that
-waits for a frame at step 1 answers SLVERR after ``WRITE_WAIT_TIMEOUT``
-unless a running job or a ``RELEASE`` frees one. The writes queued behind it
-count their waits alongside its own (Interface, Jobs and locks), so step 2
-can take about one ``WRITE_WAIT_TIMEOUT`` however many writes wait.
+loses. With ``ENABLE`` clear the sweep starts no demotion. Unless a running
+job or a ``RELEASE`` frees a frame, every write that waits for one at step 1,
+or is queued behind such a write, answers SLVERR as the Interface
+specification gives (Jobs and locks). Step 2 can therefore take about one
+``WRITE_WAIT_TIMEOUT``, however many writes wait.
 
 ``SAVE`` is refused while ``JOBS_BUSY`` is 1, or while the metadata cache may
 hold an entry that was made dirty after the start of the last ``FLUSH``. A
