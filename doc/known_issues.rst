@@ -378,8 +378,9 @@ Open weaknesses
        found five faults, all fixed, and the stage wait of row R9-6, which
        the Interface specification states (Ordering). Rows R10-1 to R10-4
        come from the review of write lookups after the W beats. R10-2 is met
-       by a software rule (Registers, Planned reset), and no test runs a
-       planned reset with host requests in flight.
+       by a software rule (Registers, Planned reset). Only the reduced-size
+       tests ``top_small_planned_reset_traffic_*`` run that rule whole with
+       host requests in flight.
    * - Allocator slot proof run time
      - The slot rule and the invariant on the watched slot's holders are
        proved unbounded by k-induction over 1 step with smtbmc bitwuzla, in
