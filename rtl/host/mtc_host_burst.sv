@@ -16,24 +16,25 @@ module mtc_host_burst
 );
   `include "mtc_assert.svh"
 
-  logic [      2:0] size;
-  logic [     11:0] aligned;
-  logic [     15:0] total_bytes;
-  logic [      9:0] incr_end_line;
-  logic             wrap_legal;
-  logic [     11:0] wrap_lower;
-  logic [LineW-1:0] wrap_last_line;
+  logic [ 2:0] size;
+  logic [11:0] beat_mask;
+  logic [15:0] len_bytes;
+  logic [ 9:0] incr_end_line;
+  logic        wrap_legal;
+  logic [11:0] wrap_mask;
 
   // A 512-bit bus has no beat wider than a line
-  assign size           = (size_i > SizeLine) ? SizeLine : size_i;
-  assign size_o         = size;
+  assign size          = (size_i > SizeLine) ? SizeLine : size_i;
+  assign size_o        = size;
 
-  assign aligned        = addr_i & ~((12'd1 << size) - 12'd1);
-  assign total_bytes    = ({8'd0, len_i} + 16'd1) << size;
-  assign incr_end_line  = 10'(({4'd0, aligned} + total_bytes - 16'd1) >> 6);
-  assign wrap_legal     = (len_i == 8'd1) || (len_i == 8'd3) || (len_i == 8'd7) || (len_i == 8'd15);
-  assign wrap_lower     = addr_i & ~(total_bytes[11:0] - 12'd1);
-  assign wrap_last_line = LineW'((wrap_lower + total_bytes[11:0] - 12'd1) >> 6);
+  // The last byte is the aligned start plus (len + 1) beats minus one. We
+  // add len beats to the start with its low bits set, which needs no
+  // increment and one adder, because the burst fields arrive late on the port.
+  assign beat_mask     = (12'd1 << size) - 12'd1;
+  assign len_bytes     = {8'd0, len_i} << size;
+  assign incr_end_line = 10'(({4'd0, addr_i | beat_mask} + len_bytes) >> 6);
+  assign wrap_legal    = (len_i == 8'd1) || (len_i == 8'd3) || (len_i == 8'd7) || (len_i == 8'd15);
+  assign wrap_mask     = len_bytes[11:0] | beat_mask;
 
   always_comb begin
     fixed_o      = 1'b0;
@@ -45,9 +46,9 @@ module mtc_host_burst
     if (burst_i == BurstFixed) begin
       fixed_o = 1'b1;
     end else if (burst_i == BurstWrap && wrap_legal) begin
-      wrap_mask_o  = total_bytes[11:0] - 12'd1;
-      first_line_o = wrap_lower[11:6];
-      last_line_o  = wrap_last_line;
+      wrap_mask_o  = wrap_mask;
+      first_line_o = addr_i[11:6] & ~wrap_mask[11:6];
+      last_line_o  = addr_i[11:6] | wrap_mask[11:6];
     end else if (incr_end_line[9:6] != 4'd0) begin
       // An INCR burst that crosses 4 KiB is illegal. It gets the whole page
       // so that its beats still land in its own slots.
