@@ -113,7 +113,7 @@ Failing timing paths
 --------------------
 
 Setup slack at the slow corner before placement, 2,500 ps. The whole block
-meets it (``make synth``, 870,462 cells, worst +87.4 ps, no failing
+meets it (``make synth``, 868,702 cells, worst +28.0 ps, no failing
 endpoint). Run alone under the unit budgets of ``syn/constraints.sdc``,
 three units fail on the paths below (``make synth MTC_UNIT=...`` on the
 current RTL). In the whole-block run the same paths meet 2,500 ps, so they
@@ -128,19 +128,20 @@ exist for them, so an RTL change is needed before these units are laid out.
    * - Path
      - Reason
    * - ``mtc_host``, ``near_rsp_i`` to the read slot flags
-       (``poisoned_q``, ``filled_o``, ``forwarded_q``), -297.5 ps
+       (``poisoned_q``, ``filled_o``, ``forwarded_q``), -160.9 ps
      - The near R ID selects the tracker entry's slot among 64 entries,
        which then sets one flag of 64. The source side of the arbiter
        boundary keeps 1,000 ps of the period, and the arbiter's own part of
        the near response path leaves it no more. The read data module has
-       not changed since a run that gave -147.7 ps on this path, so the
-       figure moves with how the rest of the unit is mapped.
-   * - ``mtc_host``, read tracker allocation to ``meta_req_o``, -61.5 ps,
+       not changed since runs that gave -147.7 ps and -297.5 ps on this
+       path, so the figure moves with how the rest of the unit is mapped.
+   * - ``mtc_host``, write tracker entries to ``meta_req_o``, -24.8 ps,
        and ``mtc_meta``, ``host_req_i`` to the way RAM address, -42.4 ps
-     - The host request to the metadata unit runs from the read
-       allocation through the request mux into the set index and the
-       address pins of 16 way RAMs. The two units need about 1,310 ps and
-       1,290 ps of it, against 1,250 ps each, and before placement one
+     - The host request to the metadata unit runs from the write
+       trackers' hazard flags for a new read, through the read stage's
+       decision to wait and the fresh read lookup, and the request mux into
+       the set index and the address pins of 16 way RAMs. The two units
+       need about 1,275 ps and 1,290 ps of it, against 1,250 ps each, and before placement one
        unbuffered gate drives the 16 macros.
    * - ``mtc_meta``, ``near_rsp_i`` to the MSHR state, -45.9 ps
      - A near B frees a victim slot in ``u_victim``, which unparks an MSHR

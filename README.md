@@ -202,19 +202,19 @@ The whole block by `make synth`, from the current RTL:
 
 | Design | Cells | Area (um2) | Macros | Worst slack (ps) | Failing endpoints |
 |---|---|---|---|---|---|
-| `mtc_top` | 870,462 | 196,266 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | +87.4 | 0 |
+| `mtc_top` | 868,702 | 195,935 | 16 `fakeram7_2048x39`, 100 `fakeregfile_128x64`, 33 `fakeregfile_64x64` | +28.0 | 0 |
 
-It took 67 minutes on a machine shared with a CI run and two simulations. It ran before the port delays moved to a register that drives an output.
-Before placement the clock is ideal at every register, so the reference
-changes none of its figures.
-The worst path runs from the allocator's refill class into the waiting flags
-of its classes, and the next from the count of the decoder's sequence queue
-into its head (+117.2 ps). The host's request to the metadata way RAM
-addresses starts at the read tracker allocation (+130.0 ps), because a write
-sends its lookup from registers, and the host's AR size into the flop that
-says whether the AR and AW stages share a line has +159.3 ps. The early reset
-flop of the synchronizer stays apart from the chain, and the synchronizer's
-chain path does not fail.
+It took 27 minutes on a machine shared with a layout, a unit synthesis and
+a CI run. The worst path runs from the write trackers into the metadata way
+RAM addresses (+28.0 ps). The next run from the allocator's refill class into the
+waiting flags of its classes (+87.4 ps), from the count of the decoder's
+sequence queue into its head (+123.1 ps) and from the host's AR size into
+the flop that says whether the AR and AW stages share a line (+125.7 ps).
+The slack of a path can move by more than 100 ps between runs on RTL that
+differs only in other modules (the decoder's queue path had +189.0 ps and
++72.6 ps in two earlier runs of this round), with how the flow maps the
+modules around it. The early reset flop of the synchronizer stays apart from the
+chain, and the synchronizer's chain path does not fail.
 
 The units under the budgets above (`make synth MTC_UNIT=...`):
 
@@ -227,7 +227,7 @@ The units under the budgets above (`make synth MTC_UNIT=...`):
 | `mtc_decomp` | 198,180 | 31,817 | 32 `fakeregfile_128x64`, 8 `fakeregfile_64x64` | +173.2 | 0 |
 | `mtc_alloc` | 101,879 | 12,984 | none | -28.7 | 3 |
 | `mtc_meta` | 76,296 | 64,561 | 16 `fakeram7_2048x39`, 4 `fakeregfile_128x64` | -45.9 | 47 |
-| `mtc_host` | 257,256 | 38,901 | 25 `fakeregfile_64x64` | -297.5 | 231 |
+| `mtc_host` | 255,158 | 38,577 | 25 `fakeregfile_64x64` | -160.9 | 202 |
 
 Three units fail alone where the whole block passes: the host's and the
 allocator's near response paths, the metadata unit's near B path, and the
@@ -238,9 +238,10 @@ RTL that differs from it only in units they do not contain. The decoder's
 row is its netlist timed again after its start port got its own split. The
 host's near response path to the read slot flags ends in
 `mtc_host_read_data`, which has not changed since a run that gave it
--147.7 ps, so that figure moves with how the rest of the unit is mapped. The
-path meets in the whole block. The host's request to the metadata unit
-starts at the read tracker allocation (-61.5 ps).
+-147.7 ps and -297.5 ps, so that figure moves with how the rest of the unit
+is mapped. The path meets in the whole block. The host's request to the
+metadata unit starts at the write trackers' hazard flags for a new read
+(-24.8 ps).
 
 ### Gate-level checks
 
@@ -375,7 +376,7 @@ RTL has got past global routing.
 
 Release 1.0 has not been declared. Every feature of the requirements is in
 the RTL and runs at the top level, and no known data corruption is open.
-The whole block meets 2,500 ps before placement (+87.4 ps), and the
+The whole block meets 2,500 ps before placement (+28.0 ps), and the
 gate-level checks pass on its netlist.
 The near and far memories may wait for WVALID before they raise AWREADY, and
 no output of the block depends combinationally on an input (`make elab`).
