@@ -58,8 +58,10 @@ Missed targets
        against 103 s cold). Smaller generated files would let the cache
        keep more of them, and that was not tried. On 8 cores
        the run took 1,420 s before the test list ran only once, and
-       1,769 s on a clean clone of the current tree with nothing else
-       running.
+       1,769 s on a clean clone of an earlier tree with nothing else
+       running. On 4 cores beside a layout it took 1,434 s on a clean clone
+       of the current RTL and tests. The 2-core figure is from an earlier
+       tree and was not measured again.
    * - Serve jobs
      - A read served from the decompress buffer with no free frame took at
        most 600 cycles (``make test``, ``top_perf_far_latency``). No target

@@ -125,7 +125,9 @@ hour CI aims at (known issues). Lint, elab, formal and equivalence took
 1,159 s of it, and the coverage run of the test list, the reduced-size tests
 and the mutants the other 4,858 s. The other cores of the machine were
 running the gate-level checks meanwhile. On 8 cores with nothing else
-running it took 1,769 s (29.5 minutes).
+running it took 1,769 s (29.5 minutes). Those runs were on an earlier tree.
+On the current RTL and tests, with its processes held to 4 cores while a
+layout ran on the other cores, it took 1,434 s (24 minutes).
 
 The testbench needs Verilator 5, liblz4 and zlib (Debian packages
 `liblz4-dev` and `zlib1g-dev`). The models need the Debian package `rumur`.
