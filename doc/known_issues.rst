@@ -470,10 +470,11 @@ Not run
        below the unit.
    * - Gate-level simulation (``make gates``)
      - ``make gates`` passed on the whole-block netlist of the current RTL
-       (870,462 cells). The reset check passed in Icarus, failed with the
+       (868,702 cells). The reset check passed in Icarus, failed with the
        reset pin held at X as it must, and the host test passed in Verilator
-       (396 checks in 374 cycles). The planted NAND fault on a copy of that
-       netlist failed the host test as it must (6 errors in 396 checks). The unit reset checks passed on the current
+       (396 checks in 374 cycles). The planted NAND fault was run on a copy
+       of the previous netlist (870,462 cells) only, where it failed the host
+       test as it must (6 errors in 396 checks). The unit reset checks passed on the current
        netlists of ``mtc_near_arb`` and ``mtc_host`` and on earlier netlists
        of ``mtc_ctrl``, ``mtc_migrate`` and ``mtc_alloc`` (``make gates
        MTC_UNIT=...``), and failed on each with the reset pin held at X, as

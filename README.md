@@ -272,19 +272,20 @@ two files of about 240 MB each took 3 GB of compiler memory apiece.
 
 | Netlist | Test | Result |
 |---|---|---|
-| `mtc_top`, 870,462 cells (current RTL) | reset check in Icarus | passed, control outputs known in 24 of 24 cycles |
+| `mtc_top`, 868,702 cells (current RTL) | reset check in Icarus | passed, control outputs known in 24 of 24 cycles |
 | the same | reset check with the reset pin at X | failed as it must |
 | the same | host test in Verilator | passed, 396 checks in 374 cycles |
-| the same, with the `AND2` above made a NAND in the rewritten netlist | host test in Verilator | failed as it must, 6 errors in 396 checks, each a read line with data bit 96 set wrong |
-| `mtc_top`, 867,614 cells (RTL before writes looked their pages up after their W beats) | the same three as the current netlist | passed, failed as it must, passed (389 checks) |
+| `mtc_top`, 870,462 cells (RTL before the frame wait count of queued writes) | the same three | passed, failed as it must, passed (396 checks) |
+| the 870,462-cell netlist, with the `AND2` above made a NAND in the rewritten netlist | host test in Verilator | failed as it must, 6 errors in 396 checks, each a read line with data bit 96 set wrong |
 | `mtc_near_arb`, `mtc_host` (current RTL) | unit reset check in Icarus | passed (10 and 15 control terms), and the X-reset runs failed as they must |
 | `mtc_ctrl`, `mtc_migrate`, `mtc_alloc` (earlier unit netlists) | unit reset check in Icarus | passed (6, 29 and 13 control terms), and the X-reset runs failed as they must |
 
-The whole `make gates` run on the current netlist took 27 minutes on a
-machine shared with a CI run. The planted fault was applied by hand to a
+The whole `make gates` run on the current netlist took 17 minutes with
+nothing else running beside it. The planted fault was applied by hand to a
 copy of the rewritten netlist outside the repository and built with the
 same Verilator options, and it is a deliberate test bug, never part of the
-product.
+product. It was not applied to the current netlist, whose cell names
+differ.
 
 ### Layout
 
